@@ -1,0 +1,68 @@
+# Nules-BDT build and test entry points
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD_DIR ?= $(ROOT)/build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+BUILDS := obj twr
+TOP_obj := nb_top_obj
+TOP_twr := nb_top_twr
+
+VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
+
+.PHONY: all lint elab test test-unit test-top mutants synth pnr clean help
+all: lint elab test
+
+help:
+	@echo "make lint   verilator -Wall and slang on each build"
+	@echo "make elab   yosys elaboration checks on each build"
+	@echo "make test   unit and top-level tests"
+	@echo "make mutants  planted test bugs against their tests"
+	@echo "make synth  full-size synthesis (outside CI)"
+	@echo "make pnr    place and route by unit (outside CI)"
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only $(VLT_FLAGS) -f $(ROOT)/rtl/nb_$*.f --top-module $(TOP_$*)
+	$(SLANG) -q -I$(ROOT)/rtl -f $(ROOT)/rtl/nb_$*.f --top $(TOP_$*)
+
+# elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(ROOT)/syn/elab.sh $* $(TOP_$*) $(BUILD_DIR)/elab
+
+# tests
+include $(ROOT)/dv/tests.mk
+
+test:
+	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TESTS)
+
+test-unit:
+	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(UNIT_TESTS)
+
+test-top:
+	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TOP_TESTS)
+
+# planted test bugs
+mutants:
+	$(ROOT)/dv/mutants/run_mutants.sh $(BUILD_DIR)/mutants
+
+# implementation, outside ci
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD_DIR)

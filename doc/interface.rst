@@ -1,0 +1,594 @@
+Interface specification
+=======================
+
+Nules-BDT is seen through its clock and reset, its event inputs, one
+resync input, an APB4 slave with one interrupt, the decision output and
+the spy readout stream. This document gives every rule that is visible at
+those ports and registers. Where it and the other documents differ, this
+one stands.
+
+Two builds are shipped. The object build (``nb_top_obj``) takes four
+64-bit links and computes 48 features and up to four class scores. The
+tower build (``nb_top_twr``) takes one 256-bit link whose 64 sums are the
+features and produces one score. Both evaluate ``NUM_TREES`` trees (128
+shipped) of depth 5.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i`` (450 MHz), and one asynchronous
+active-low reset, ``rst_ni``. The reset is released inside the block
+through a two-stage synchronizer, so the logic leaves reset on the second
+rising edge after ``rst_ni`` rises. There is one clock domain and so one
+reset domain.
+
+While the block is in reset, every ``tready`` output is low, ``pready`` is
+low, ``dec_valid_o``, ``spy_tvalid_o`` and ``irq_o`` are low, and no port
+accepts a transfer. After reset every register holds its reset value, the
+block is disabled and no model is loaded. The first APB transfer may start
+in the first cycle after reset ends, and beats offered in that cycle are
+accepted (and discarded, because the block is disabled).
+
+Ports
+-----
+
+Object build
+~~~~~~~~~~~~
+
+=======================  =====  =========  ==========================================
+Port                     Dir    Width      Description
+=======================  =====  =========  ==========================================
+``clk_i``                in     1          core clock
+``rst_ni``               in     1          asynchronous reset, active low
+``lnk_tdata_i``          in     4 x 64     link data, link ``l`` in bits 64l+63:64l
+``lnk_tuser_i``          in     4 x 14     crossing ID (13:0 = beat, crossing)
+``lnk_tlast_i``          in     4          last beat of a record
+``lnk_tvalid_i``         in     4          beat valid
+``lnk_tready_o``         out    4          high whenever the block is out of reset
+``ttc_resync_i``         in     1          resync request, sampled on its rising edge
+``apb_psel_i``           in     1          APB4 select
+``apb_penable_i``        in     1          APB4 enable
+``apb_pwrite_i``         in     1          APB4 write
+``apb_paddr_i``          in     12         byte address
+``apb_pwdata_i``         in     32         write data
+``apb_pstrb_i``          in     4          write strobes
+``apb_pprot_i``          in     3          protection, ignored
+``apb_prdata_o``         out    32         read data
+``apb_pready_o``         out    1          ready
+``apb_pslverr_o``        out    1          error response
+``irq_o``                out    1          level interrupt
+``dec_valid_o``          out    1          decision valid, one cycle per event
+``dec_word_o``           out    32         trigger word
+``dec_accept_o``         out    1          final accept
+``dec_error_o``          out    1          errored event, default decision
+``dec_playback_o``       out    1          decision from a replayed event
+``dec_crossing_o``       out    12         crossing ID of the event
+``dec_epoch_o``          out    8          model epoch of the event
+``dec_score_o``          out    4 x 18     class scores, class ``c`` in 18c+17:18c
+``spy_tdata_o``          out    64         spy readout data
+``spy_tlast_o``          out    1          last word of a captured event
+``spy_tvalid_o``         out    1          readout valid
+``spy_tready_i``         in     1          readout ready
+=======================  =====  =========  ==========================================
+
+``lnk_tuser_i`` carries the crossing ID in bits 11:0 and the beat number
+(0 to 3) in bits 13:12 of each link's 14-bit field.
+
+Tower build
+~~~~~~~~~~~
+
+The tower build has the same ports except that the link ports carry one
+link: ``lnk_tdata_i`` is 256 bits wide, and ``lnk_tuser_i`` (14 bits),
+``lnk_tlast_i``, ``lnk_tvalid_i`` and ``lnk_tready_o`` are single ports.
+Only ``dec_score_o`` bits 17:0 carry a score; bits 71:18 are zero.
+
+Event input
+-----------
+
+Each link carries one record per event in four beats numbered 0 to 3 in
+``tuser[13:12]``, with ``tlast`` on beat 3 and the event's crossing ID on
+every beat. Beats are normally sent on four consecutive cycles, one record
+every slot. There is no backpressure: ``tready`` is high whenever the
+block is out of reset, so a beat is taken on every cycle in which
+``tvalid`` is high.
+
+Object link layout
+~~~~~~~~~~~~~~~~~~
+
+Beat ``b`` of link ``l`` carries object ``4l+b``. The object index is the
+input order used to break pT ties.
+
+==========  ========  ================================================
+Bits        Field     Meaning
+==========  ========  ================================================
+15:0        pT        unsigned
+27:16       eta       signed, two's complement
+39:28       phi       unsigned, 4096 codes on the full circle
+43:40       type      unsigned
+47:44       quality   captured by the spy, otherwise unused
+63:48       --        reserved, ignored
+==========  ========  ================================================
+
+The 16 objects of an event form a 1024-bit payload in which object ``i``
+occupies bits 64i+63:64i, in the layout above.
+
+Tower link layout
+~~~~~~~~~~~~~~~~~
+
+Lane ``k`` (bits 16k+15:16k) of beat ``b`` carries regional sum
+``16b+k``, an unsigned 16-bit value. Sum ``j`` is feature ``j``.
+
+Slots, crossings and resync
+---------------------------
+
+The block works in slots of 4 cycles. The slot phase runs 0 to 3. One
+event can be read in phase 0 of each slot, and every slot has a crossing
+number that advances by one per slot and wraps from ``ORBIT_LEN - 1`` to 0,
+at which point the orbit counter increments.
+
+A resync is a rising edge on ``ttc_resync_i`` or a write of 1 to
+``CTRL.RESYNC``. Let ``t`` be the cycle in which ``ttc_resync_i`` is first
+seen high at a rising clock edge, or the cycle in which the APB write
+completes.
+
+* Run start. The first resync after ``CTRL.ENABLE`` is set starts the
+  run. Phase 0 of the slot with crossing 0 of orbit 0 falls exactly on
+  cycle ``t + RESYNC_DELAY``. No event is read between enable and that
+  cycle. From then on the slot phase never moves while the block stays
+  enabled.
+* Later resyncs schedule a restart at the first phase-0 cycle at or
+  after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
+  counter restarts at 0. Slots before it keep the old numbering. A second
+  resync before the scheduled restart replaces it.
+* ``RESYNC_DELAY`` values below 4 act as 4.
+
+Clearing ``CTRL.ENABLE`` stops the run at once. Records held in the
+alignment buffers are discarded, links lose their lock, and the next
+enable waits for a new run-start resync. Events already read continue to
+their decisions.
+
+Link alignment
+--------------
+
+Each link has a framing checker and an alignment buffer of 4 entries.
+
+Framing
+~~~~~~~
+
+The checker expects beat numbers 0, 1, 2, 3 in order, ``tlast`` on beat 3
+only, and the crossing ID of beat 0 on every beat. A record ends on its
+beat 3 (or ``tlast``), or when a beat 0 arrives before the record ended,
+in which case the partial record ends one cycle earlier. A record with any
+of these faults is flagged. The status register separates a skipped or
+absent beat (missing beat) from every other fault (framing).
+
+Lead and lock
+~~~~~~~~~~~~~
+
+A record that ends on cycle ``c`` can be read at the first phase-0 cycle
+at or after ``c + 2``; call that read ``r``. The record's lead is the
+number of slots between ``r`` and the slot whose crossing equals the
+record's crossing ID, counted in the numbering that the reader will use
+at that slot (the old numbering before a scheduled restart, the new one
+from it). A lead of 0 to 3 is legal.
+
+A link is unlocked after reset and after every enable. An unlocked link
+locks at the lead of its first unflagged record whose crossing ID matches
+exactly one of the 4 slots from ``r``. Records of an unlocked link that
+match no slot or more than one are dropped (misaligned status).
+
+A locked link writes every record into the slot at its locked lead. A
+record whose crossing ID differs from that slot's crossing is written
+flagged: late if the ID equals the crossing of one of the 3 slots read
+before ``r``, misaligned otherwise. After 4 consecutive records that each
+match exactly one slot at the same lead other than the locked one, the
+link relocks at that lead, and the fourth of them is written at the new
+lead. A record written into an entry that already holds a record from the
+same link replaces it and is flagged framing.
+
+Because the lead is locked, a record with a wrong crossing ID never
+displaces the good record of another slot, and a crossing ID that is
+ambiguous across a scheduled restart is resolved by the lead.
+
+Read and event rule
+~~~~~~~~~~~~~~~~~~~
+
+In phase 0 of every slot after run start, the reader takes the entry for
+that slot from every link and clears it. A slot is an event when it lies
+outside the quiet window, or when any enabled link delivered a record to
+it. Inside the quiet window, a slot in which no enabled link delivered is
+empty and produces no decision.
+
+An event is errored when any enabled link has no record for its slot, or a
+flagged record. Disabled links (``LINK_EN`` bit clear) contribute objects
+of all zeros (object build) or zero sums (tower build) and never an error.
+
+A resync flags the record that is in progress on each link (beats 0 to 2
+received, beat 3 not yet) when ``t`` falls. Its event is errored.
+
+Event tag and error causes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each decision carries the cause bits below in the event counters and
+status; ``dec_error_o`` is their OR.
+
+============  ==============================================================
+Cause         Set when
+============  ==============================================================
+framing       a record read for the slot was flagged by the framing checker
+missing       an enabled link had no record for the slot
+misaligned    a record for the slot had a crossing ID that no slot matched
+late          a record for the slot had the crossing ID of a slot already read
+resync        a record for the slot was in progress at a resync
+model         no model has been committed yet, or a commit copy was running
+============  ==============================================================
+
+Latency
+-------
+
+The read is calibrated when beat 3 of a lead-0 record is at the port in
+slot phase 2, two cycles before the read. The link status reports the
+phase of each link's beat 3 so that software can set ``RESYNC_DELAY`` for
+that alignment. With it, the decision appears at ``dec_valid_o`` exactly
+``L + OUT_DELAY`` cycles after the cycle of beat 3 of the last link,
+where L is 22 in the object build and 15 in the tower build. Any other
+beat-3 phase adds 1 to 3 whole cycles, still the same for every event.
+A link with lead ``d`` has its beat 3 ``4d`` cycles earlier, so the
+latency from that link is ``L + 4d``.
+
+L is the same for every event, model, epoch, commit and fault, and does
+not depend on the cycle at which reset was released.
+
+Features
+--------
+
+Features are 16-bit codes compared unsigned. A signed quantity is
+sign-extended to 16 bits and then offset-encoded by inverting bit 15, so
+that unsigned order equals signed order. The tower build uses the 64 sums
+as features 0 to 63 unchanged. In the object build features 48 to 63 read
+as 0.
+
+Ranking
+~~~~~~~
+
+The 16 objects are ranked by pT, highest first. Object ``i`` ranks above
+object ``j`` when ``pT_i > pT_j``, or ``pT_i = pT_j`` and ``i < j``. Ranks
+0 to 7 are used. Objects of disabled links take part with all fields
+zero.
+
+Object features
+~~~~~~~~~~~~~~~
+
+Here ``o[r]`` is the object of rank ``r``, ``pairs`` is the list (0,1)
+(0,2) (0,3) (1,2) (1,3) (2,3) and ``k`` indexes it.
+
+==========  ================================================================
+Index       Feature code
+==========  ================================================================
+0 + r       ``o[r].pT``
+8 + r       ``offset(sext(o[r].eta))``
+16 + r      ``o[r].phi``
+24 + r      ``o[r].type``
+32 + k      ``offset(sext(dphi))``, ``dphi`` as below for pair ``k = (i, j)``
+38 + k      ``min(deta^2 + dphi^2, 65535)`` for pair ``k``
+44          ``min(HT, 65535)``
+45          number of objects with ``pT > HT_THRESHOLD`` (0 to 16)
+46          ``offset(sat16(-SX))``
+47          ``offset(sat16(-SY))``
+==========  ================================================================
+
+* ``dphi = ((o[i].phi - o[j].phi) mod 4096)`` read as a signed 12-bit
+  number, so it lies in -2048 to 2047. A difference of 2048 is -2048.
+* ``deta = sext(o[i].eta) - sext(o[j].eta)``, -4095 to 4095.
+* ``HT`` is the sum of ``pT`` over the objects with ``pT > HT_THRESHOLD``,
+  all 16 objects taken, before the ranking.
+* ``sat16`` clamps to -32768 to 32767.
+
+Missing HT
+~~~~~~~~~~
+
+The sine table ``S`` holds 256 unsigned 16-bit entries written through
+the ``SINE`` registers. For a phi code ``p``, the quadrant is
+``q = p[11:10]`` and the entry index is ``i = p[9:2]``:
+
+=====  ==============  ======
+q      magnitude       sign
+=====  ==============  ======
+0      ``S[i]``        +
+1      ``S[255 - i]``  +
+2      ``S[i]``        -
+3      ``S[255 - i]``  -
+=====  ==============  ======
+
+``sin(p)`` is that signed magnitude and ``cos(p) = sin((p + 1024) mod
+4096)``. For each object with ``pT > HT_THRESHOLD`` the terms are
+``tx = sign * floor(pT * |cos| / 65536)`` and ``ty = sign * floor(pT *
+|sin| / 65536)``, so each term is the truncated magnitude with the sign
+applied afterwards. ``SX`` and ``SY`` are the exact sums of the terms,
+and features 46 and 47 are ``-SX`` and ``-SY`` saturated. Software
+normally loads ``S[i] = round(65535 * sin(2 pi (4i + 2) / 4096))``, but
+the block uses whatever is loaded.
+
+Trees
+-----
+
+Tree record
+~~~~~~~~~~~
+
+A tree record has 1024 bits.
+
+=============  ==========================================================
+Bits           Field
+=============  ==========================================================
+47:0           feature index ``g`` (6 bits) at 6g+5:6g, g = 0..7
+140:48         node select ``n`` (3 bits) at 48+3n+2:48+3n, n = 0..30
+636:141        threshold ``n`` (16 bits) at 141+16n+15:141+16n
+1020:637       leaf ``m`` (12 bits, signed) at 637+12m+11:637+12m, m = 0..31
+1022:1021      class tag
+1023           spare, ignored
+=============  ==========================================================
+
+Evaluation
+~~~~~~~~~~
+
+The tree gathers ``x[g] = feature[index g]`` for g = 0 to 7. Node ``n``
+compares ``x[select n] <= threshold n`` (unsigned). Nodes are in heap
+order, with children ``2n+1`` (left) and ``2n+2`` (right). Starting at
+node 0, a true comparison goes left. After 5 levels the walk ends at node
+``31 + m``, and leaf ``m`` is the tree's value, so ``m`` is the five
+decisions from the root down read as a binary number, left = 0. Shallower
+trees are written as depth 5 by software.
+
+Scores
+~~~~~~
+
+In the object build, class ``c`` collects the trees whose class tag is
+``c``. In the tower build every tree counts toward class 0 and classes 1
+to 3 score 0. With ``B[c]`` the class bias::
+
+   score[c] = sat18(B[c] + sum of leaves of the trees of class c)
+
+The sum is exact and ``sat18`` clamps once to -131072 to 131071. A leaf
+is the nearest integer to the trained leaf value in score units, so a
+class score lies within 0.5 times its tree count of the unquantized
+ensemble.
+
+Decisions
+---------
+
+Algorithm ``a`` (0 to 31) has a cut definition in the model and a
+prescale, a mask bit and a veto bit in registers. Its raw result is::
+
+   raw[a] = (score[class_a] >= cut_a) and (not use_b or score[class_b] >= cut_b)
+
+with signed 18-bit compares.
+
+Prescale
+~~~~~~~~
+
+Each algorithm has a 24-bit prescale ``P`` and a 24-bit counter ``C``.
+For each event the due bit is ``due[a] = (P != 0) and (C >= P - 1)``. On a
+live, unerrored event with ``raw[a]`` true, ``C`` becomes 0 if ``due[a]``,
+and ``C + 1`` otherwise. The prescaled result is ``pass[a] = raw[a] and
+due[a]``. So P = 0 never passes, P = 1 passes every raw accept and P = n
+passes the n-th, 2n-th and so on. Counters are cleared by reset, by every
+0-to-1 write of ``CTRL.ENABLE`` and, for one algorithm, by a write to its
+``PRESCALE`` register. Every decision yields the due vector, which the
+spy stores. A replayed event uses its stored due vector and advances no
+counter.
+
+Trigger word and accept
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For an unerrored event::
+
+   word[a] = pass[a] and not MASK[a]
+   veto    = OR over a of (raw[a] and VETO[a] and not MASK[a])
+   accept  = (OR over a of (word[a] and not VETO[a])) and not veto
+
+An errored event gives ``word = DEFAULT_WORD``, ``accept =
+DEFAULT_ACCEPT[0]`` and ``dec_error_o = 1``, advances no counter and
+still reports its scores. Its latency is that of every other event.
+
+Output delay
+~~~~~~~~~~~~
+
+``OUT_DELAY`` (0 to 63) delays every decision record by that many cycles
+and changes nothing else.
+
+Model
+-----
+
+Row layout
+~~~~~~~~~~
+
+The model is written as 512-bit rows, each reached as 16 32-bit words
+(word ``w`` is bits 32w+31:32w). Tree ``t`` occupies rows ``2t`` (record
+bits 511:0) and ``2t+1`` (bits 1023:512), for t below ``NUM_TREES``.
+Rows 256 to 260 are the tail.
+
+=======  ===============================================================
+Row      Contents
+=======  ===============================================================
+256      bias of class ``c`` (18 bits, signed) at 18c+17:18c
+257-260  cut definition of algorithm ``a`` in row ``257 + a / 8`` at bits
+         64(a mod 8)+63:64(a mod 8)
+=======  ===============================================================
+
+A cut definition has ``cut_a`` in bits 17:0, ``class_a`` in 19:18,
+``cut_b`` in 37:20, ``class_b`` in 39:38 and ``use_b`` in 40. Bits 63:41
+are reserved.
+
+Shadow and active model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes the shadow model through ``MODEL_ADDR`` and
+``MODEL_DATA``. A commit copies the shadow into the active model that the
+pipeline reads, one row per cycle, rows 0 to ``2 NUM_TREES - 1`` and then
+256 to 260 (261 rows at 128 trees). Only whole words are written. A write
+with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and changes
+nothing.
+
+Commit
+~~~~~~
+
+A write of 1 to ``CTRL.COMMIT`` makes a commit pending from the next
+cycle. The copy starts in the first cycle in which all of the following
+hold: the commit is pending, the quiet window is open, no event is in
+flight between the read and the decision output, no resync restart is
+scheduled, no playback runs, and the cycles left in the window, counting
+the current one, are at least the number of rows. Once started the copy
+always finishes. When the last row has been written the epoch increments
+by one (wrapping at 256), the commit is no longer pending and the
+``COMMIT_DONE`` cause is set.
+
+If the window closes while the commit is pending and no copy started, the
+attempt aborts: ``COMMIT_ABORT`` is set, ``ABORT_COUNT`` increments and the
+commit stays pending for the next window. A write of 1 to ``CTRL.COMMIT``
+while a commit is pending or copying changes nothing.
+
+While a commit is pending or copying, writes to ``MODEL_DATA`` are refused
+with ``pslverr``. Reads of ``MODEL_DATA`` during a copy are refused with
+``pslverr`` and read 0.
+
+Epoch
+~~~~~
+
+An event takes the epoch current in the cycle it is read. An event read
+before the first commit has completed, or while a copy is running, is
+errored with the model cause. Every other event is evaluated wholly by
+the model of its epoch.
+
+Quiet window
+~~~~~~~~~~~~
+
+The window is open for the slots whose crossing ``x`` satisfies
+``QUIET_START <= x < QUIET_START + QUIET_LEN``. ``QUIET_LEN = 0`` disables
+it. The upstream sends no events in the window. In a slot with crossing
+``x`` and phase ``p`` the window has ``4 (QUIET_START + QUIET_LEN - x) - p``
+cycles left. A window of 80 crossings (320 cycles) completes a 261-row
+commit within 300 cycles of opening.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte addresses. Reserved
+bits read 0 and ignore writes. An access to an unmapped address is
+answered with ``pslverr`` and reads 0. Every access completes with
+``pready`` in its first access cycle, except ``MODEL_DATA`` reads, which
+insert one wait state. Timing registers can be written only while
+``CTRL.ENABLE`` is 0. A write to one of them while enabled is refused with
+``pslverr`` and changes nothing.
+
+Access types are RO (read only, writes ignored), RW, W1C (write 1 to
+clear), W1S (write 1 to act, reads 0) and RWT (RW, timing register).
+
+==========  =================  ======  =====================================
+Address     Name               Access  Fields
+==========  =================  ======  =====================================
+0x000       ``ID``             RO      31:16 0x4E42, 15:8 version 1, 0 build
+0x004       ``CONFIG``         RO      8:0 NUM_TREES, 11:9 links, 14:12 classes
+0x008       ``CTRL``           mixed   0 ENABLE (RW), 1 RESYNC (W1S),
+                                       2 COMMIT (W1S)
+0x00C       ``STATUS``         RO      0 running, 1 commit pending,
+                                       2 copying, 3 model valid,
+                                       4 restart scheduled, 15:8 epoch
+0x010       ``ORBIT_LEN``      RWT     12:0 crossings per orbit, 16 to 4096
+0x014       ``RESYNC_DELAY``   RWT     7:0 cycles
+0x018       ``OUT_DELAY``      RWT     5:0 cycles
+0x01C       ``LINK_EN``        RWT     3:0 link enables (bit 0 in tower)
+0x020       ``QUIET_START``    RWT     11:0 first crossing of the window
+0x024       ``QUIET_LEN``      RWT     12:0 window length in crossings
+0x028       ``HT_THRESHOLD``   RW      15:0
+0x02C       ``DEFAULT_WORD``   RW      31:0
+0x030       ``DEFAULT_ACCEPT`` RW      0
+0x034       ``MASK``           RW      31:0
+0x038       ``VETO``           RW      31:0
+0x040       ``INT_CAUSE``      W1C     see below
+0x044       ``INT_ENABLE``     RW      see below
+0x048       ``EPOCH``          RO      7:0
+0x04C       ``ABORT_COUNT``    RO      15:0, saturating
+0x050       ``EVENT_COUNT``    RO      31:0 live events read, wrapping
+0x054       ``ERROR_COUNT``    RO      31:0 errored live events, wrapping
+0x058       ``ORBIT_COUNT``    RO      31:0 orbits since the last restart
+0x05C       ``CROSSING``       RO      11:0 crossing of the current slot
+0x060       ``MODEL_ADDR``     RW      3:0 word, 12:4 row
+0x064       ``MODEL_DATA``     RW      31:0 shadow word at ``MODEL_ADDR``
+0x080+4l    ``LINK_STATUS``    mixed   see below, link l = 0..3
+0x090+4l    ``LINK_ERRORS``    RO      15:0 flagged or dropped records, saturating
+0x100+4a    ``PRESCALE``       RW      23:0 prescale of algorithm a = 0..31
+0x400+4i    ``SINE``           RW      15:0 sine table entry i = 0..255
+==========  =================  ======  =====================================
+
+Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (16) and
+``LINK_EN`` (0xF in the object build, 0x1 in the tower build). In the tower
+build only link 0's ``LINK_STATUS`` and ``LINK_ERRORS`` exist, and the
+other link addresses are unmapped. ``ID`` bit 0 is 0 in the object build
+and 1 in the tower build. ``CONFIG`` gives 4 links and 4 classes in the
+object build, 1 and 1 in the tower build.
+
+A write to ``ORBIT_LEN`` outside 16 to 4096, or to ``QUIET_LEN`` above
+``ORBIT_LEN``, is refused with ``pslverr``. The window is clipped at the
+end of the orbit.
+
+``MODEL_ADDR`` selects a shadow word. Every ``MODEL_DATA`` access that is
+not refused advances it to the next word, and from word 15 to word 0 of
+the next row. An access to a row that does not exist (from ``2
+NUM_TREES`` to 255, and above 260) is refused with ``pslverr``.
+
+``HT_THRESHOLD``, ``SINE``, ``DEFAULT_WORD``, ``DEFAULT_ACCEPT``,
+``MASK``, ``VETO`` and ``PRESCALE`` can be written at any time. A write
+takes effect for events read at least 32 cycles after the APB transfer
+completes. An event read earlier may see the old value, the new one, or,
+for the sine table and threshold, both in parts, so software changes them
+while disabled or in a quiet window when that matters.
+
+Link status
+~~~~~~~~~~~
+
+==========  ======  ==================================================
+Bits        Access  Meaning
+==========  ======  ==================================================
+0           W1C     framing fault seen
+1           W1C     missing beat seen
+2           W1C     misaligned record seen
+3           W1C     late record seen
+4           W1C     record flagged by a resync
+9:8         RO      slot phase of the last beat 3
+10          RO      locked
+13:12       RO      locked lead
+==========  ======  ==================================================
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any bit of ``INT_CAUSE & INT_ENABLE`` is set.
+
+====  ===============  ===============================================
+Bit   Cause            Set when
+====  ===============  ===============================================
+0     COMMIT_DONE      a commit copy finished
+1     COMMIT_ABORT     a quiet window closed with a commit pending
+2     LINK_ERROR       any link status bit 0 to 4 became set
+3     EVENT_ERROR      an errored live event was read
+4     RESYNC           a restart (or the run start) took effect
+====  ===============  ===============================================
+
+A cause that is set in the same cycle as its W1C clear stays set.
+
+Requests that meet
+------------------
+
+==================================================  ======================================
+Case                                                 Outcome
+==================================================  ======================================
+APB write to ``MODEL_DATA`` while commit pending     refused with ``pslverr``
+``CTRL.COMMIT`` in the cycle before a window opens   the commit can start in that window
+Window closes with the commit pending                abort, retry in the next window
+Resync pulse while a copy runs                       the copy completes; events read during
+                                                     it are errored with the model cause
+Resync while a record is in progress                 the record is flagged, its event errored
+Timing register write while enabled                  refused with ``pslverr``
+Prescale write while events are in flight            order free within 32 cycles
+Cause set and cleared in one cycle                   stays set
+==================================================  ======================================

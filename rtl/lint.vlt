@@ -1,0 +1,4 @@
+`verilator_config
+
+// package constants serve both builds and the testbench, so each build leaves some unused
+lint_off -rule UNUSEDPARAM -file "*/rtl/nb_pkg.sv"

@@ -1,0 +1,258 @@
+package nb_pkg;
+
+  // builds
+  typedef enum logic [0:0] {
+    BuildObject = 1'b0,
+    BuildTower  = 1'b1
+  } build_e;
+
+  // slot and crossing
+  localparam int unsigned SlotCycles = 4;
+  localparam int unsigned PhaseWidth = 2;
+  localparam int unsigned CrossingWidth = 12;
+  localparam int unsigned OrbitLenWidth = 13;
+  localparam int unsigned OrbitLenDefault = 3564;
+  localparam int unsigned OrbitLenMin = 16;
+  localparam int unsigned OrbitLenMax = 4096;
+  localparam int unsigned OrbitLsbWidth = 4;
+  localparam int unsigned OrbitCountWidth = 32;
+  localparam int unsigned ResyncDelayWidth = 8;
+  localparam int unsigned ResyncDelayMin = 4;
+  localparam int unsigned ResyncDelayDefault = 16;
+
+  typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic [CrossingWidth-1:0] crossing_t;
+
+  // links and beats
+  localparam int unsigned BeatsPerEvent = 4;
+  localparam int unsigned BeatWidth = 2;
+  localparam int unsigned UserWidth = CrossingWidth + BeatWidth;
+  localparam int unsigned MaxLinks = 4;
+  localparam int unsigned ObjLinks = 4;
+  localparam int unsigned ObjLinkWidth = 64;
+  localparam int unsigned TwrLinks = 1;
+  localparam int unsigned TwrLinkWidth = 256;
+  localparam int unsigned PayloadWidth = 1024;
+  localparam int unsigned AlignDepth = 4;
+  localparam int unsigned LeadWidth = 2;
+  localparam int unsigned LockCount = 4;
+
+  typedef logic [PayloadWidth-1:0] payload_t;
+  typedef logic [MaxLinks-1:0] link_mask_t;
+
+  // per-link status, sticky bits in 4:0
+  localparam int unsigned LinkStickyBits = 5;
+  localparam int unsigned LinkCountWidth = 16;
+
+  typedef struct packed {
+    logic [LeadWidth-1:0]  lead;
+    logic                  locked;
+    logic [PhaseWidth-1:0] beat3_phase;
+    logic                  resync;
+    logic                  late;
+    logic                  misaligned;
+    logic                  missing_beat;
+    logic                  framing;
+  } link_status_t;
+
+  // physics objects
+  localparam int unsigned NumObjects = 16;
+  localparam int unsigned NumRanked = 8;
+  localparam int unsigned NumPairs = 6;
+  localparam int unsigned PtWidth = 16;
+  localparam int unsigned EtaWidth = 12;
+  localparam int unsigned PhiWidth = 12;
+  localparam int unsigned TypeWidth = 4;
+  localparam int unsigned QualityWidth = 4;
+  localparam int unsigned ObjectWidth = 48;
+  localparam int unsigned ObjectSlot = 64;
+
+  typedef struct packed {
+    logic [QualityWidth-1:0] quality;
+    logic [TypeWidth-1:0]    kind;
+    logic [PhiWidth-1:0]     phi;
+    logic [EtaWidth-1:0]     eta;
+    logic [PtWidth-1:0]      pt;
+  } object_t;
+
+  typedef object_t [NumObjects-1:0] object_set_t;
+  typedef object_t [NumRanked-1:0] ranked_set_t;
+
+  // features
+  localparam int unsigned NumFeatures = 64;
+  localparam int unsigned ObjFeatures = 48;
+  localparam int unsigned FeatureWidth = 16;
+  localparam int unsigned FeatureIndexWidth = 6;
+  localparam int unsigned SineEntries = 256;
+  localparam int unsigned SineIndexWidth = 8;
+  localparam int unsigned SineWidth = 16;
+  localparam int unsigned HtCountWidth = 5;
+
+  typedef logic [FeatureWidth-1:0] feature_t;
+  typedef feature_t [NumFeatures-1:0] feature_vec_t;
+
+  // feature indices of the object build
+  localparam int unsigned FeatPtBase = 0;
+  localparam int unsigned FeatEtaBase = 8;
+  localparam int unsigned FeatPhiBase = 16;
+  localparam int unsigned FeatTypeBase = 24;
+  localparam int unsigned FeatDphiBase = 32;
+  localparam int unsigned FeatDr2Base = 38;
+  localparam int unsigned FeatHt = 44;
+  localparam int unsigned FeatHtCount = 45;
+  localparam int unsigned FeatMhtX = 46;
+  localparam int unsigned FeatMhtY = 47;
+
+  // tree record
+  localparam int unsigned TreeDepth = 5;
+  localparam int unsigned NumNodes = 31;
+  localparam int unsigned NumLeaves = 32;
+  localparam int unsigned GatherWidth = 8;
+  localparam int unsigned NodeSelWidth = 3;
+  localparam int unsigned ThresholdWidth = 16;
+  localparam int unsigned LeafWidth = 12;
+  localparam int unsigned LeafIndexWidth = 5;
+  localparam int unsigned ClassWidth = 2;
+  localparam int unsigned NumClasses = 4;
+  localparam int unsigned TreeRecordWidth = 1024;
+
+  typedef logic [FeatureIndexWidth-1:0] feature_index_t;
+  typedef logic [NodeSelWidth-1:0] node_sel_t;
+  typedef logic [ThresholdWidth-1:0] threshold_t;
+  typedef logic signed [LeafWidth-1:0] leaf_t;
+  typedef logic [ClassWidth-1:0] class_t;
+
+  // field order from the msb down: spare, class tag, leaves, thresholds, selects, indices
+  typedef struct packed {
+    logic                                          spare;
+    class_t                                        class_tag;
+    logic [NumLeaves-1:0][LeafWidth-1:0]           leaf;
+    logic [NumNodes-1:0][ThresholdWidth-1:0]       threshold;
+    logic [NumNodes-1:0][NodeSelWidth-1:0]         node_sel;
+    logic [GatherWidth-1:0][FeatureIndexWidth-1:0] feature_index;
+  } tree_record_t;
+
+  // scores and accumulation
+  localparam int unsigned ScoreWidth = 18;
+  localparam int unsigned PhaseSumWidth = 17;
+  localparam int unsigned AccWidth = 20;
+  localparam int signed ScoreMax = (1 <<< (ScoreWidth - 1)) - 1;
+  localparam int signed ScoreMin = -(1 <<< (ScoreWidth - 1));
+
+  typedef logic signed [ScoreWidth-1:0] score_t;
+  typedef score_t [NumClasses-1:0] score_vec_t;
+
+  // decision
+  localparam int unsigned NumAlgos = 32;
+  localparam int unsigned PrescaleWidth = 24;
+  localparam int unsigned EpochWidth = 8;
+  localparam int unsigned OutDelayWidth = 6;
+  localparam int unsigned OutDelayDepth = 64;
+
+  typedef logic [NumAlgos-1:0] algo_vec_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+
+  // cut definition, one 64-bit slot per algorithm in the cut rows
+  localparam int unsigned CutSlotWidth = 64;
+  localparam int unsigned CutsPerRow = 8;
+
+  typedef struct packed {
+    logic [CutSlotWidth-42:0] reserved;
+    logic                     use_b;
+    class_t                   class_b;
+    score_t                   cut_b;
+    class_t                   class_a;
+    score_t                   cut_a;
+  } cut_def_t;
+
+  // model rows
+  localparam int unsigned RowWidth = 512;
+  localparam int unsigned RowAddrWidth = 9;
+  localparam int unsigned WordsPerRow = 16;
+  localparam int unsigned WordIndexWidth = 4;
+  localparam int unsigned ShadowTreeRows = 256;
+  localparam int unsigned TailRows = 5;
+  localparam int unsigned RowBias = 256;
+  localparam int unsigned RowCutBase = 257;
+  localparam int unsigned RowLast = 260;
+
+  typedef logic [RowAddrWidth-1:0] row_addr_t;
+  typedef logic [RowWidth-1:0] row_data_t;
+
+  typedef struct packed {
+    logic      valid;
+    row_addr_t row;
+    row_data_t data;
+  } model_wr_t;
+
+  // error causes carried with each event
+  typedef struct packed {
+    logic model;
+    logic resync;
+    logic misaligned;
+    logic late;
+    logic missing;
+    logic framing;
+  } err_cause_t;
+
+  // event tag
+  typedef struct packed {
+    logic                     valid;
+    crossing_t                crossing;
+    logic [OrbitLsbWidth-1:0] orbit_lsb;
+    err_cause_t               cause;
+    link_mask_t               link_err;
+    logic                     playback;
+    epoch_t                   epoch;
+  } tag_t;
+
+  // decision record at the port
+  typedef struct packed {
+    logic       valid;
+    algo_vec_t  word;
+    logic       accept;
+    logic       error;
+    logic       playback;
+    crossing_t  crossing;
+    epoch_t     epoch;
+    score_vec_t score;
+  } decision_t;
+
+  // latency budget, cycles from the last beat at the port
+  localparam int unsigned LatLnk = 3;
+  localparam int unsigned LatSort = 3;
+  localparam int unsigned LatFeatObj = 7;
+  localparam int unsigned LatFeatTwr = 0;
+  localparam int unsigned LatFsel = 3;
+  localparam int unsigned LatFold = 3;
+  localparam int unsigned LatTree = 2;
+  localparam int unsigned LatAcc = 2;
+  localparam int unsigned LatDec = 2;
+  localparam int unsigned LatencyObj = LatLnk + LatFeatObj + LatFsel + LatFold + LatTree + LatAcc
+      + LatDec;
+  localparam int unsigned LatencyTwr = LatLnk + LatFeatTwr + LatFsel + LatFold + LatTree + LatAcc
+      + LatDec;
+
+  // commit window
+  localparam int unsigned WindowLeftWidth = 15;
+
+  // apb
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+
+  // interrupt causes
+  typedef enum int unsigned {
+    IrqCommitDone  = 0,
+    IrqCommitAbort = 1,
+    IrqLinkError   = 2,
+    IrqEventError  = 3,
+    IrqResync      = 4
+  } irq_cause_e;
+
+  localparam int unsigned NumIrqCauses = 5;
+
+  function automatic tree_record_t tree_from_rows(row_data_t low, row_data_t high);
+    return tree_record_t'({high, low});
+  endfunction
+
+endpackage
