@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # build each bench once, run every test, print a closing count
 set -u
-out=$1
+mkdir -p "$1"
+out=$(cd "$1" && pwd)
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -16,6 +17,15 @@ build_bench() {
   local bench=$1
   local dir="$out/${bench//\//_}"
   mkdir -p "$dir"
+  if [ -x "$root/dv/$bench/build.sh" ]; then
+    if "$root/dv/$bench/build.sh" "$dir/obj" >"$dir/build.log" 2>&1; then
+      echo "built $bench"
+    else
+      echo "BUILD FAILED $bench (see $dir/build.log)"
+      tail -20 "$dir/build.log"
+    fi
+    return
+  fi
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --timescale 1ns/1ps -O2 -j 2 -I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench" \
       -CFLAGS "-O2 -I$root/dv/model" -Mdir "$dir/obj" -o sim \

@@ -1,7 +1,13 @@
 #ifndef NB_MODEL_H
 #define NB_MODEL_H
 
+#ifdef NBM_NO_SVDPI
+#include <stdint.h>
+typedef uint32_t svBitVecVal;
+typedef uint8_t svBit;
+#else
 #include "svdpi.h"
+#endif
 
 #ifdef __cplusplus
 extern "C" {
@@ -10,15 +16,28 @@ extern "C" {
 /* state: registers at reset values, no model, epoch 0, counters clear */
 void nbm_init(int build, int num_trees);
 
-/* an APB write that the block accepted, at its byte address */
+/* an APB write that the block accepted, at its byte address
+   writes that the specification refuses and the model can see are dropped here too */
 void nbm_reg_write(int addr, int data);
+
+/* expected read data of a register the model holds (returns 1), or 0 if not modeled
+   a MODEL_DATA read advances MODEL_ADDR */
+int nbm_reg_read(int addr, int *value);
 
 /* the commit took effect: shadow to active, epoch + 1, model valid */
 void nbm_commit(void);
 
-/* pure functions of the specification */
+int nbm_epoch(void);
+int nbm_model_valid(void);
+int nbm_prescale_counter(int algo);
+
+/* one whole 512-bit shadow row, as a completed run of MODEL_DATA writes would leave it */
+void nbm_shadow_row_write(int row, const svBitVecVal *data);
+
+/* pure functions of the specification (features use HT_THRESHOLD, SINE and the build) */
 void nbm_features(const svBitVecVal *payload, svBitVecVal *features);
 int nbm_tree_leaf(const svBitVecVal *record, const svBitVecVal *features);
+int nbm_tree_leaf_index(const svBitVecVal *record, const svBitVecVal *features);
 int nbm_tree_class_of(const svBitVecVal *record);
 int nbm_sat_score(int sum);
 
@@ -30,7 +49,8 @@ void nbm_decide(const svBitVecVal *scores, int errored, int playback, const svBi
                 svBitVecVal *word, svBit *accept, svBitVecVal *due);
 
 /* a whole event: payload to decision, with the current epoch
-   cause holds the link fault causes the testbench injected (0 for a clean event) */
+   cause holds the err_cause_t bits the testbench injected (0 for a clean event)
+   scores carry no meaning before the first commit or with the model cause (bit 5) */
 void nbm_event(const svBitVecVal *payload, int cause, int playback, const svBitVecVal *due_in,
                svBitVecVal *word, svBit *accept, svBit *error, int *epoch, svBitVecVal *scores,
                svBitVecVal *due);
