@@ -16,8 +16,11 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all lint elab test test-unit test-top mutants synth pnr clean help
+.PHONY: all ci lint elab test test-unit test-top mutants synth pnr clean help
 all: lint elab test
+
+# the test command of the README
+ci: lint elab test
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"

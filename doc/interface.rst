@@ -388,7 +388,8 @@ For an unerrored event::
 
 An errored event gives ``word = DEFAULT_WORD``, ``accept =
 DEFAULT_ACCEPT[0]`` and ``dec_error_o = 1``, advances no counter and
-still reports its scores. Its latency is that of every other event.
+still reports its scores. The scores of an event with the model cause are
+unspecified. An errored event's latency is that of every other event.
 
 Output delay
 ~~~~~~~~~~~~

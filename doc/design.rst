@@ -1,0 +1,131 @@
+Design
+======
+
+Nules-BDT is a feed-forward pipeline with one clock and no stall between
+the link receivers and the decision port. An event is read once per
+4-cycle slot, passes a fixed chain of units and leaves a fixed number of
+cycles after its last input beat. Nothing in the chain can hold an event
+back, so the fixed latency follows from the structure rather than from a
+scheduler. The only flow control in the block is on the APB wait state of
+``MODEL_DATA`` reads and on the spy readout stream.
+
+Both shipped tops, ``nb_top_obj`` and ``nb_top_twr``, are thin wrappers
+over ``nb_core``, which takes a ``Build`` parameter and a ``NumTrees``
+parameter (128 shipped, a multiple of 4).
+
+Units
+-----
+
+==========  ===============================================================
+Unit        Function
+==========  ===============================================================
+nb_ttc      slot phase, crossing and orbit counters, resync restart, quiet
+            window and the cycles left in it
+nb_lnk      per-link framing checker, lead lock and 4-entry alignment
+            buffer, read of one event per slot, event tag
+nb_sort     stable rank sort of 16 objects by pT, top 8 out (object build)
+nb_feat     48 object features, or the 64 tower sums as features
+nb_fsel     per-engine gather of 8 of 64 features and 8:1 node selects
+nb_tree     ``NumTrees / 4`` engines, each evaluating one tree per cycle
+            over the 4 phases of a slot
+nb_acc      per-class phase sums in carry-save form, exact accumulation
+            with the bias, one saturation
+nb_dec      32 cut algorithms, prescales, mask, veto, default decision and
+            the output delay line
+nb_mdl      shadow model in SRAM macros, commit engine, epoch, model bus
+nb_csr      APB4 registers, interrupt causes and the interrupt
+nb_spy      capture ring and playback (not built in this release)
+nb_mon      rate counters (not built in this release)
+==========  ===============================================================
+
+The wrappers ``nb_rst_sync``, ``nb_clk_gate`` and ``nb_ram_sp`` hold the
+reset synchronizer, the clock gate cell and the SRAM macros. Everything
+else is written in generic SystemVerilog.
+
+Event tag
+---------
+
+Every event carries a tag beside its data: valid, crossing ID, orbit
+LSBs, error causes, per-link error bits, the playback bit and the model
+epoch. The tag is formed at the read in ``nb_lnk`` and each unit delays it
+by its own latency, so tag and data reach every stage together. No unit
+looks the event up in shared state later. The epoch and the model error
+cause are bound at the read, from the commit engine's state in that
+cycle.
+
+Pipeline and latency
+--------------------
+
+Cycle 0 is the cycle of beat 3 at the port, with the calibrated slot phase
+of the interface specification.
+
+=====================================================  ======  =====
+Stage                                                  Object  Tower
+=====================================================  ======  =====
+``nb_lnk``: input register, record write, read          3       3
+``nb_sort``                                             3       0
+``nb_feat``: pair features after the sort               4       0
+``nb_fsel``: fanout register, gather, node select       3       3
+fold: phase 3 starts 3 cycles after phase 0             3       3
+``nb_tree``: compare, leaf select                       2       2
+``nb_acc``: phase sum, accumulate and saturate          2       2
+``nb_dec``: cuts, prescale and OR to the output         2       2
+total L, before the output delay                        22      15
+=====================================================  ======  =====
+
+The missing-HT terms are computed beside the sort, 4 objects per cycle
+over the 4 cycles of a slot, so the sine table has 8 read ports.
+
+Folded tree array
+-----------------
+
+Engine ``e`` of ``E = NumTrees / 4`` evaluates tree ``p E + e`` in phase
+``p`` of an event. A new event enters in phase 0 and occupies the array
+for exactly 4 cycles. Up to 4 trees are in flight in an engine at once,
+so the phase index travels with the data and every stage selects its own
+fields by the phase it holds. The feature vector is registered and
+replicated before the gathers because each feature bit fans out to every
+engine. Each engine holds its 4 tree records in flops written through the
+clock gate wrapper, one gated clock per record half.
+
+Accumulation
+------------
+
+Per phase and class, the leaves tagged for the class are summed exactly
+in carry-save form. The accumulate stage merges each phase sum into a
+20-bit accumulator loaded with the bias in phase 0. After phase 3 the
+20-bit sum is saturated once to 18 bits. The exact sum cannot overflow 20
+bits (131,072 + 128 x 2,048 is below 2^19), and saturating once makes the
+score independent of the phase in which a tree is evaluated.
+
+Model store
+-----------
+
+The shadow tree rows are held in 16 ``fakeram7_256x32`` macros, one per
+32-bit word of a row, so an APB write touches one macro and the commit
+reads all 16 at once. The 5 tail rows are flops. The active model is not a
+central bank: each consumer captures its own rows from the registered
+model write bus (``nb_tree`` the tree rows, ``nb_acc`` the biases,
+``nb_dec`` the cuts). The active bank needs no reset because every event
+read before the first completed commit is errored.
+
+The commit engine starts a copy only when the quiet window is open, the
+pipeline is empty, no restart is scheduled and the window has at least as
+many cycles left as there are rows. Because the decision is taken before
+the first row is written, the active model is never left half updated by
+an abort.
+
+Storage
+-------
+
+=====================================  ==============  ========================
+Store                                  Size            Implementation
+=====================================  ==============  ========================
+shadow tree rows                       256 x 512       16 ``fakeram7_256x32``
+shadow tail rows                       5 x 512         flops
+active model                           NumTrees x      flops in ``nb_tree``,
+                                       1023 + tail     ``nb_acc``, ``nb_dec``
+alignment buffers                      4 per link      flops
+sine table                             256 x 16        flops, 8 read ports
+output delay line                      64 decisions    flops
+=====================================  ==============  ========================

@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Draw planted test bugs (mutants) on RTL lines and append them to mutants.tsv.
+
+Lines are drawn with shuf from a fixed random source, half from control
+logic and half from datapath logic, and each drawn line gets the first
+operator of a fixed list that applies to it. Rows already in the table are
+kept; a new draw only adds rows for lines not drawn before.
+
+usage: draw.py COUNT SEED UNIT...   (UNIT as in the unit table below)
+"""
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+
+# unit, rtl file pattern, test that must catch its faults
+UNITS = {
+    "ttc": (r"nb_ttc\.sv", "unit/lnk:faults"),
+    "lnk": (r"nb_lnk.*\.sv", "unit/lnk:faults"),
+    "csr": (r"nb_csr\.sv", "unit/csr:registers"),
+    "mdl": (r"nb_mdl.*\.sv", "unit/mdl:commit"),
+    "sort": (r"nb_sort\.sv", "unit/sort:random"),
+    "feat": (r"nb_feat.*\.sv", "unit/feat:random"),
+    "tree": (r"nb_(tree|fsel).*\.sv", "unit/tree:random"),
+    "acc": (r"nb_acc.*\.sv", "unit/acc:random"),
+    "dec": (r"nb_dec.*\.sv", "unit/dec:random"),
+}
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![=!<>])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"(?<![+])\+(?![+:=])", "-"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"\^", "|"),
+]
+
+CONTROL = re.compile(
+    r"valid|state|count|phase|pending|enable|lock|lead|ready|restart|window|"
+    r"epoch|due|prescale|abort|copy|slot|sel|beat|running|clear|err|flag",
+    re.IGNORECASE)
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
+    r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$)|NB_ASSERT|NB_COVER|\$")
+
+
+def candidates(pattern):
+    rows = []
+    rtl = os.path.join(ROOT, "rtl")
+    for name in sorted(os.listdir(rtl)):
+        if not re.fullmatch(pattern, name):
+            continue
+        with open(os.path.join(rtl, name)) as handle:
+            for number, text in enumerate(handle, 1):
+                line = text.rstrip("\n")
+                if SKIP.search(line) or not line.strip():
+                    continue
+                mutated = mutate(line)
+                if mutated is not None:
+                    kind = "control" if CONTROL.search(line) else "data"
+                    rows.append((f"rtl/{name}", number, kind, line, mutated))
+    return rows
+
+
+def mutate(line):
+    code = line.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return line[:match.start()] + replacement + line[match.end():]
+    return None
+
+
+def shuf(items, count, seed):
+    if not items or count <= 0:
+        return []
+    source = f"/tmp/nb_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    lines = "\n".join(str(i) for i in range(len(items))) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=lines, capture_output=True, text=True, check=True)
+    return [items[int(i)] for i in picked.stdout.split()]
+
+
+def main():
+    count, seed, units = int(sys.argv[1]), int(sys.argv[2]), sys.argv[3:]
+    existing = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = [line.rstrip("\n").split("\t") for line in handle
+                        if line.strip() and not line.startswith("#") and not line.startswith("id\t")]
+    taken = {(row[2], row[3]) for row in existing}
+    pool = {"control": [], "data": []}
+    for unit in units:
+        pattern, test = UNITS[unit]
+        for file, number, kind, old, new in candidates(pattern):
+            if (file, str(number)) not in taken:
+                pool[kind].append((unit, test, file, number, kind, old, new))
+    drawn = shuf(pool["control"], count // 2, seed) + shuf(pool["data"], count - count // 2, seed + 1)
+    next_id = 1 + max([int(row[0]) for row in existing] or [0])
+    with open(TABLE, "a") as handle:
+        if not existing:
+            handle.write("# deliberate test bugs: each row is a one-line fault applied to a copy of the rtl,\n")
+            handle.write("# never to the product, to show that the named test fails on it\n")
+            handle.write("id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
+        for unit, test, file, number, kind, old, new in drawn:
+            handle.write(f"{next_id}\t{unit}\t{file}\t{number}\t{kind}\t{test}\t{old.strip()}\t{new.strip()}\n")
+            next_id += 1
+    print(f"added {len(drawn)} rows to {TABLE}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# apply each planted test bug of mutants.tsv to a copy of the repository and run its test
+set -u
+out=$1
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+waived="$root/dv/mutants/waived.tsv"
+jobs=${MUTANT_JOBS:-4}
+[ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
+rm -rf "$out"
+mkdir -p "$out"
+
+run_row() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local copy="$out/m$id"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  rm -rf "$copy/dv/mutants"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "ERROR $id line gone ($file:$line)"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  local log="$copy/run.log"
+  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=2 "$copy/dv/run_tests.sh" "$copy/build" "$test" >"$log" 2>&1
+  if grep -q "^BUILD FAILED" "$log"; then
+    echo "ERROR $id does not build"
+  elif grep -q "^FAIL .*rc=124" "$log"; then
+    echo "ERROR $id wall-clock time-out, no kill"
+  elif grep -q "^FAIL " "$log"; then
+    echo "KILLED $id by $test"
+  elif grep -q "^PASS " "$log"; then
+    echo "SURVIVED $id ($file:$line) against $test"
+  else
+    echo "ERROR $id no result"
+  fi
+}
+export -f run_row
+export out root
+
+results=$(grep -v '^#' "$table" | tail -n +2 | \
+  while IFS=$'\t' read -r id unit file line kind test old new; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _)
+echo "$results" | sort -k2 -n
+
+killed=$(grep -c '^KILLED' <<<"$results" || true)
+survived=0
+errors=$(grep -c '^ERROR' <<<"$results" || true)
+while read -r status id _; do
+  [ "$status" = SURVIVED ] || continue
+  if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
+    echo "waived survivor $id: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waived")"
+  else
+    survived=$((survived + 1))
+  fi
+done <<<"$results"
+echo "mutants: $killed killed, $survived survived unwaived, $errors errors"
+[ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
