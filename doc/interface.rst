@@ -438,8 +438,9 @@ cycle. The copy starts in the first cycle in which all of the following
 hold: the commit is pending, the quiet window is open, no event is in
 flight between the read and the decision output, no resync restart is
 scheduled, no playback runs, and the cycles left in the window, counting
-the current one, are at least the number of rows. Once started the copy
-always finishes. When the last row has been written the epoch increments
+the current one, are at least the number of rows plus 2. The first row is
+written 2 cycles after the start and one row follows every cycle, so the
+copy ends inside the window. Once started the copy always finishes. When the last row has been written the epoch increments
 by one (wrapping at 256), the commit is no longer pending and the
 ``COMMIT_DONE`` cause is set.
 

@@ -149,6 +149,9 @@ package nb_pkg;
   localparam int unsigned OutDelayWidth = 6;
   localparam int unsigned OutDelayDepth = 64;
 
+  localparam int unsigned AbortCountWidth = 16;
+  localparam int unsigned EventCountWidth = 32;
+
   typedef logic [NumAlgos-1:0] algo_vec_t;
   typedef logic [EpochWidth-1:0] epoch_t;
 

@@ -1,0 +1,6 @@
+--top-module tb_csr
+rtl/nb_pkg.sv
+rtl/nb_ram_sp.sv
+rtl/nb_mdl.sv
+rtl/nb_csr.sv
+dv/unit/csr/tb_csr.sv

@@ -1,0 +1,662 @@
+module tb_csr
+  import nb_pkg::*;
+;
+
+  localparam build_e Build = BuildObject;
+  localparam int unsigned NumTrees = 8;
+  localparam int unsigned NumLinks = 4;
+  localparam int unsigned TreeRows = 2 * NumTrees;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  typedef enum int {
+    KindRo,
+    KindRw,
+    KindRwt,
+    KindW1c,
+    KindCtrl
+  } kind_e;
+
+  typedef struct {
+    int unsigned addr;
+    kind_e kind;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // apb
+  logic psel = 0, penable = 0, pwrite = 0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '0;
+  logic [31:0] prdata;
+  logic pready, pslverr, irq;
+
+  // control out
+  logic enable, sw_resync, commit_req, default_accept, counter_clear, sine_we;
+  logic [12:0] orbit_len, quiet_len;
+  logic [7:0] resync_delay, sine_addr, sine_raddr;
+  logic [ 5:0] out_delay;
+  logic [ 3:0] link_en;
+  logic [11:0] quiet_start;
+  logic [15:0] ht_threshold, sine_wdata, sine_rdata;
+  algo_vec_t default_word, mask, veto, prescale_clear;
+  logic [NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
+  logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear;
+
+  // status in
+  logic running = 0, restart = 0, restart_scheduled = 0, evt_read = 0, event_error = 0;
+  logic link_error = 0;
+  crossing_t crossing = '0;
+  logic [31:0] orbit = '0;
+  link_status_t [NumLinks-1:0] link_status = '0;
+  logic [NumLinks-1:0][15:0] link_errors = '0;
+
+  // model store
+  logic shd_req, shd_write, shd_ack, shd_err;
+  row_addr_t shd_row;
+  logic [3:0] shd_word;
+  logic [31:0] shd_wdata, shd_rdata;
+  logic window_open = 0;
+  logic [WindowLeftWidth-1:0] window_left = '0;
+  model_wr_t model_wr;
+  epoch_t epoch;
+  logic model_valid, copying, pending, commit_done, commit_abort;
+  logic [15:0] abort_count;
+
+  nb_csr #(
+      .Build   (Build),
+      .NumTrees(NumTrees)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .apb_psel_i         (psel),
+      .apb_penable_i      (penable),
+      .apb_pwrite_i       (pwrite),
+      .apb_paddr_i        (paddr),
+      .apb_pwdata_i       (pwdata),
+      .apb_pstrb_i        (pstrb),
+      .apb_pprot_i        (3'b000),
+      .apb_prdata_o       (prdata),
+      .apb_pready_o       (pready),
+      .apb_pslverr_o      (pslverr),
+      .irq_o              (irq),
+      .enable_o           (enable),
+      .sw_resync_o        (sw_resync),
+      .commit_req_o       (commit_req),
+      .orbit_len_o        (orbit_len),
+      .resync_delay_o     (resync_delay),
+      .out_delay_o        (out_delay),
+      .link_en_o          (link_en),
+      .quiet_start_o      (quiet_start),
+      .quiet_len_o        (quiet_len),
+      .ht_threshold_o     (ht_threshold),
+      .default_word_o     (default_word),
+      .default_accept_o   (default_accept),
+      .mask_o             (mask),
+      .veto_o             (veto),
+      .prescale_o         (prescale),
+      .prescale_clear_o   (prescale_clear),
+      .counter_clear_o    (counter_clear),
+      .sine_we_o          (sine_we),
+      .sine_addr_o        (sine_addr),
+      .sine_wdata_o       (sine_wdata),
+      .sine_raddr_o       (sine_raddr),
+      .sine_rdata_i       (sine_rdata),
+      .shd_req_o          (shd_req),
+      .shd_write_o        (shd_write),
+      .shd_row_o          (shd_row),
+      .shd_word_o         (shd_word),
+      .shd_wdata_o        (shd_wdata),
+      .shd_ack_i          (shd_ack),
+      .shd_err_i          (shd_err),
+      .shd_rdata_i        (shd_rdata),
+      .running_i          (running),
+      .crossing_i         (crossing),
+      .orbit_i            (orbit),
+      .restart_i          (restart),
+      .restart_scheduled_i(restart_scheduled),
+      .evt_read_i         (evt_read),
+      .event_error_i      (event_error),
+      .link_status_i      (link_status),
+      .link_errors_i      (link_errors),
+      .link_error_i       (link_error),
+      .status_clear_o     (status_clear),
+      .epoch_i            (epoch),
+      .model_valid_i      (model_valid),
+      .copying_i          (copying),
+      .pending_i          (pending),
+      .commit_done_i      (commit_done),
+      .commit_abort_i     (commit_abort),
+      .abort_count_i      (abort_count)
+  );
+
+  nb_mdl #(
+      .NumTrees      (NumTrees),
+      .InFlightCycles(20)
+  ) u_mdl (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .shd_req_i          (shd_req),
+      .shd_write_i        (shd_write),
+      .shd_row_i          (shd_row),
+      .shd_word_i         (shd_word),
+      .shd_wdata_i        (shd_wdata),
+      .shd_ack_o          (shd_ack),
+      .shd_err_o          (shd_err),
+      .shd_rdata_o        (shd_rdata),
+      .commit_req_i       (commit_req),
+      .window_open_i      (window_open),
+      .window_left_i      (window_left),
+      .restart_scheduled_i(restart_scheduled),
+      .evt_read_i         (evt_read),
+      .playback_active_i  (1'b0),
+      .model_wr_o         (model_wr),
+      .epoch_o            (epoch),
+      .model_valid_o      (model_valid),
+      .copying_o          (copying),
+      .pending_o          (pending),
+      .done_o             (commit_done),
+      .abort_o            (commit_abort),
+      .abort_count_o      (abort_count)
+  );
+
+  // sine table as the feature unit holds it
+  logic [15:0] sine_table[256];
+  always @(posedge clk) if (sine_we) sine_table[sine_addr] <= sine_wdata;
+  assign sine_rdata = sine_table[sine_raddr];
+
+  always #1 clk = ~clk;
+
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle++;
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      $display("TEST FAILED at cycle %0d: %s", cycle, what);
+      $fatal(1, "mismatch");
+    end
+  endtask
+
+  task automatic tick(int unsigned n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // apb master
+  int unsigned last_waits;
+  task automatic apb(input int unsigned addr, input bit write, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    psel = 1;
+    penable = 0;
+    pwrite = write;
+    paddr = 12'(addr);
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    tick();
+    penable = 1;
+    last_waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      check(!pslverr, "no error without ready");
+      last_waits++;
+      @(negedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+  endtask
+
+  task automatic wr(int unsigned addr, logic [31:0] data, bit exp_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    apb(addr, 1, data, 4'hF, rdata, err);
+    check(err == exp_err, $sformatf("write 0x%03x: pslverr %0b, expected %0b", addr, err, exp_err));
+    check(last_waits == 0, "write without wait states");
+  endtask
+
+  task automatic rd(int unsigned addr, logic [31:0] exp, bit exp_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    apb(addr, 0, 0, 0, rdata, err);
+    check(err == exp_err, $sformatf("read 0x%03x: pslverr %0b, expected %0b", addr, err, exp_err));
+    check(rdata == exp, $sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, rdata, exp));
+    check(last_waits == ((addr == 12'h064) ? 1 : 0), $sformatf(
+          "read 0x%03x: %0d wait states", addr, last_waits));
+  endtask
+
+  // register table, from the register list
+  reg_t regs[$];
+
+  function automatic void add(int unsigned addr, kind_e kind, logic [31:0] wmask,
+                              logic [31:0] reset);
+    reg_t r;
+    r.addr  = addr;
+    r.kind  = kind;
+    r.mask  = wmask;
+    r.reset = reset;
+    regs.push_back(r);
+  endfunction
+
+  initial begin
+    add('h000, KindRo, 0, 32'h4E42_0100);
+    add('h004, KindRo, 0, NumTrees | (4 << 9) | (4 << 12));
+    add('h008, KindCtrl, 32'h1, 0);
+    add('h00C, KindRo, 0, 0);
+    add('h010, KindRwt, 32'h1FFF, 3564);
+    add('h014, KindRwt, 32'hFF, 16);
+    add('h018, KindRwt, 32'h3F, 0);
+    add('h01C, KindRwt, 32'hF, 32'hF);
+    add('h020, KindRwt, 32'hFFF, 0);
+    add('h024, KindRwt, 32'h1FFF, 0);
+    add('h028, KindRw, 32'hFFFF, 0);
+    add('h02C, KindRw, 32'hFFFF_FFFF, 0);
+    add('h030, KindRw, 32'h1, 0);
+    add('h034, KindRw, 32'hFFFF_FFFF, 0);
+    add('h038, KindRw, 32'hFFFF_FFFF, 0);
+    add('h040, KindW1c, 32'h1F, 0);
+    add('h044, KindRw, 32'h1F, 0);
+    add('h048, KindRo, 0, 0);
+    add('h04C, KindRo, 0, 0);
+    add('h050, KindRo, 0, 0);
+    add('h054, KindRo, 0, 0);
+    add('h058, KindRo, 0, 0);
+    add('h05C, KindRo, 0, 0);
+    add('h060, KindRw, 32'h1FFF, 0);
+    for (int l = 0; l < NumLinks; l++) begin
+      add('h080 + 4 * l, KindRo, 0, 0);
+      add('h090 + 4 * l, KindRo, 0, 0);
+    end
+    for (int a = 0; a < NumAlgos; a++) add('h100 + 4 * a, KindRw, 32'hFF_FFFF, 0);
+  end
+
+  task automatic do_reset();
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+  endtask
+
+  // tests
+  task automatic test_reset_values();
+    foreach (regs[i]) rd(regs[i].addr, regs[i].reset);
+    check(enable == 0 && orbit_len == 3564 && resync_delay == 16 && link_en == 4'hF, "outputs");
+    check(!irq, "no interrupt");
+  endtask
+
+  task automatic test_access();
+    int unsigned state = 7;
+    foreach (regs[i]) begin
+      logic [31:0] value;
+      logic [31:0] exp;
+      state = state * 1103515245 + 12345;
+      value = state;
+      if (regs[i].addr == 'h010) value = 100 + (state % 1000);
+      if (regs[i].addr == 'h024) value = state % 16;
+      wr(regs[i].addr, value);
+      case (regs[i].kind)
+        KindRw, KindRwt: exp = value & regs[i].mask;
+        KindCtrl: exp = value & 1;
+        KindW1c: exp = 0;
+        default: exp = regs[i].reset;
+      endcase
+      if (regs[i].addr == 'h00C)
+        exp = {16'h0, 8'h0, 3'b0, 1'b0, model_valid, copying, pending, running};
+      rd(regs[i].addr, exp);
+      if (regs[i].kind == KindCtrl) wr('h008, 0);
+    end
+    // timing registers refused while enabled
+    wr('h010, 200);
+    wr('h024, 50);
+    wr('h014, 33);
+    wr('h018, 7);
+    wr('h01C, 3);
+    wr('h020, 1000);
+    wr('h008, 1);
+    foreach (regs[i]) if (regs[i].kind == KindRwt) wr(regs[i].addr, 32'h5, 1);
+    rd('h010, 200);
+    rd('h024, 50);
+    rd('h014, 33);
+    rd('h018, 7);
+    rd('h01C, 3);
+    rd('h020, 1000);
+    wr('h028, 32'h1234);
+    rd('h028, 32'h1234);
+    wr('h008, 0);
+    // value checks
+    wr('h010, 15, 1);
+    wr('h010, 4097, 1);
+    wr('h010, 16);
+    rd('h010, 16);
+    wr('h010, 4096);
+    rd('h010, 4096);
+    wr('h010, 300);
+    wr('h024, 301, 1);
+    wr('h024, 300);
+    rd('h024, 300);
+  endtask
+
+  task automatic test_unmapped();
+    int unsigned addrs[$] = '{
+        'h03C,
+        'h068,
+        'h07C,
+        'h0A0,
+        'h0FC,
+        'h180,
+        'h3FC,
+        'h001,
+        'h402,
+        'h013,
+        'h083
+    };
+    foreach (addrs[i]) begin
+      rd(addrs[i], 0, 1);
+      wr(addrs[i], 32'hFFFF_FFFF, 1);
+    end
+    foreach (regs[i]) rd(regs[i].addr, regs[i].reset);
+  endtask
+
+  task automatic pulse(ref logic sig);
+    sig = 1;
+    tick();
+    sig = 0;
+  endtask
+
+  task automatic test_interrupts();
+    wr('h044, 32'h1F);
+    pulse(link_error);
+    tick();
+    check(irq, "link error raises the interrupt");
+    rd('h040, 32'h4);
+    pulse(event_error);
+    pulse(restart);
+    rd('h040, 32'h1C);
+    wr('h040, 32'h4);
+    rd('h040, 32'h18);
+    wr('h044, 32'h0);
+    tick();
+    check(!irq, "disabled causes do not interrupt");
+    wr('h044, 32'h8);
+    tick();
+    check(irq, "enabled cause interrupts");
+    wr('h040, 32'h18);
+    tick();
+    check(!irq, "cleared");
+    rd('h040, 0);
+    // set and cleared in one cycle stays set
+    fork
+      wr('h040, 32'h10);
+      begin
+        tick();
+        restart = 1;
+        tick();
+        restart = 0;
+      end
+    join
+    tick();
+    rd('h040, 32'h10);
+    // commit causes from the model store
+    wr('h044, 32'h3);
+    wr('h008, 32'h4);
+    tick(2);
+    rd('h00C, 32'h2);
+    window_open = 1;
+    window_left = 4;
+    tick(4);
+    window_open = 0;
+    window_left = 0;
+    tick(3);
+    check(irq, "abort interrupt");
+    rd('h040, 32'h12);
+    rd('h04C, 1);
+    window_open = 1;
+    for (int i = 60; i > 0; i--) begin
+      window_left = WindowLeftWidth'(i);
+      tick();
+    end
+    window_open = 0;
+    window_left = 0;
+    rd('h040, 32'h13);
+    rd('h048, 1);
+    rd('h00C, 32'h108);
+    // counters
+    repeat (5) pulse(evt_read);
+    pulse(event_error);
+    rd('h050, 5);
+    rd('h054, 2);
+  endtask
+
+  // shadow mirror for the model data tests
+  logic [31:0] mirror[int];
+
+  function automatic bit row_exists(int unsigned row);
+    return (row < TreeRows) || (row >= 256 && row <= 260);
+  endfunction
+
+  task automatic test_model_data();
+    int unsigned addr = (14 << 4) | 13;
+    logic [31:0] rdata;
+    bit err;
+    wr('h060, addr);
+    for (int i = 0; i < 8; i++) wr('h064, 32'hA000_0000 + i);
+    rd('h060, addr + 8);
+    wr('h060, addr);
+    for (int i = 0; i < 3; i++) rd('h064, 32'hA000_0000 + i);
+    rd('h060, addr + 3);
+    // partial strobes refused, no advance
+    apb('h064, 1, 32'h1, 4'h7, rdata, err);
+    check(err, "partial strobe refused");
+    rd('h060, addr + 3);
+    rd('h064, 32'hA000_0003);
+    // rows that do not exist
+    wr('h060, (TreeRows << 4) | 15);
+    wr('h064, 32'h1, 1);
+    rd('h064, 0, 1);
+    rd('h060, (TreeRows << 4) | 15);
+    wr('h060, (255 << 4) | 15);
+    wr('h064, 32'h1, 1);
+    wr('h060, (261 << 4));
+    rd('h064, 0, 1);
+    // last tail word and the wrap of the row count
+    wr('h060, (260 << 4) | 15);
+    wr('h064, 32'h5555_AAAA);
+    rd('h060, 261 << 4);
+    wr('h060, (260 << 4) | 15);
+    rd('h064, 32'h5555_AAAA);
+    // refused while pending, reads allowed
+    wr('h008, 32'h4);
+    wr('h060, 0);
+    wr('h064, 32'h1, 1);
+    rd('h060, 0);
+    rd('h064, 32'h0);
+    // read refused while copying
+    window_open = 1;
+    window_left = 100;
+    tick();
+    window_left = 99;
+    tick(2);
+    check(copying, "copy running");
+    rd('h064, 0, 1);
+    window_open = 0;
+    window_left = 0;
+    tick(60);
+    rd('h060, 1);
+    wr('h064, 32'h77);
+    rd('h060, 2);
+  endtask
+
+  task automatic test_pulses();
+    // prescale clear, one algorithm
+    fork
+      wr('h100 + 4 * 9, 32'h123);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #0.1;
+        check(prescale_clear == 32'h200, "prescale clear for algorithm 9");
+        check(prescale[9] == 24'h123, "prescale value");
+      end
+    join
+    tick();
+    tick();
+    check(prescale_clear == 0, "clear is a pulse");
+    // counter clear only on 0 to 1
+    fork
+      wr('h008, 1);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #0.1;
+        check(counter_clear && enable, "counter clear on enable");
+      end
+    join
+    tick();
+    fork
+      wr('h008, 1);
+      begin
+        repeat (3) begin
+          @(posedge clk);
+          #0.1;
+          check(!counter_clear, "no clear when already enabled");
+        end
+      end
+    join
+    tick();
+    // resync and commit in the completion cycle
+    fork
+      wr('h008, 32'h3);
+      begin
+        @(posedge clk);
+        #0.1;
+        check(!sw_resync, "no resync in setup");
+        @(negedge clk);
+        #0.5;
+        check(sw_resync && !commit_req, "resync pulse in the completion cycle");
+      end
+    join
+    tick();
+    check(!sw_resync, "resync is a pulse");
+    wr('h008, 0);
+    // sine table
+    for (int i = 0; i < 256; i += 37) wr('h400 + 4 * i, 32'hABC0_0000 | i * 3);
+    for (int i = 0; i < 256; i += 37) rd('h400 + 4 * i, i * 3);
+    // link status clear and readback
+    link_status[2].late = 1;
+    link_status[2].locked = 1;
+    link_status[2].lead = 2;
+    link_status[2].beat3_phase = 3;
+    link_errors[2] = 16'h99;
+    rd('h088, 32'h2708);
+    rd('h098, 32'h99);
+    fork
+      wr('h088, 32'h8);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #0.1;
+        check(status_clear[2] == 5'h8 && status_clear[1] == 0, "status clear pulse");
+      end
+    join
+    tick();
+  endtask
+
+  task automatic test_first_cycle();
+    // reset released at a falling edge, setup phase in the first cycle after it
+    rst_n = 0;
+    tick(2);
+    rst_n = 1;
+    wr('h034, 32'h1357);
+    rd('h034, 32'h1357);
+    rst_n = 0;
+    tick(2);
+    rst_n = 1;
+    rd('h034, 0);
+  endtask
+
+  task automatic test_reset_access();
+    logic [31:0] rdata;
+    bit err;
+    wr('h060, 5);
+    wr('h064, 32'hBEEF);
+    wr('h038, 32'hFF);
+    wr('h060, 5);
+    // reset during the wait state of a model read
+    psel   = 1;
+    pwrite = 0;
+    paddr  = 'h064;
+    tick();
+    penable = 1;
+    #0.5 rst_n = 0;
+    tick();
+    check(!pready && !pslverr, "no ready in reset");
+    tick();
+    check(!pready, "no ready in reset");
+    psel = 0;
+    penable = 0;
+    rst_n = 1;
+    rd('h038, 0);
+    rd('h060, 0);
+    // reset in the access cycle of a write
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h038;
+    pwdata = 32'h55;
+    pstrb  = 4'hF;
+    tick();
+    penable = 1;
+    rst_n   = 0;
+    #0.5;
+    check(!pready, "no ready in reset");
+    tick();
+    psel = 0;
+    penable = 0;
+    tick();
+    rst_n = 1;
+    rd('h038, 0);
+  endtask
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "access";
+    for (int i = 0; i < 256; i++) sine_table[i] = 0;
+    #0.5;
+    tick();
+    check(!pready && !irq, "pready and irq low in reset");
+    do_reset();
+    case (name)
+      "reset_values": test_reset_values();
+      "access": test_access();
+      "unmapped": test_unmapped();
+      "interrupts": test_interrupts();
+      "model_data": test_model_data();
+      "pulses": test_pulses();
+      "first_cycle": test_first_cycle();
+      "reset_access": test_reset_access();
+      default: begin
+        $display("TEST FAILED: unknown test %s", name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    tick(4);
+    if (checks < 2) begin
+      $display("TEST FAILED: too few checks");
+      $fatal(1, "failed");
+    end
+    $display("TEST PASSED %s: %0d checks", name, checks);
+    $finish;
+  end
+
+endmodule

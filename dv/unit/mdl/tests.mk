@@ -1,0 +1,12 @@
+UNIT_TESTS += unit/mdl:last_cycle
+UNIT_TESTS += unit/mdl:abort_retry
+UNIT_TESTS += unit/mdl:exact_window
+UNIT_TESTS += unit/mdl:short_window
+UNIT_TESTS += unit/mdl:refusals
+UNIT_TESTS += unit/mdl:cycle_count
+UNIT_TESTS += unit/mdl:bus_rows
+UNIT_TESTS += unit/mdl:epoch_wrap
+UNIT_TESTS += unit/mdl:reset_copy
+UNIT_TESTS += unit/mdl:holdoff
+UNIT_TESTS += unit/mdl:abort_saturate
+UNIT_TESTS += unit/mdl:late_event

@@ -1,0 +1,509 @@
+`include "nb_assert.svh"
+
+module nb_csr
+  import nb_pkg::*;
+#(
+    parameter build_e Build = BuildObject,
+    parameter int unsigned NumTrees = 128,
+    localparam int unsigned NumLinks = (Build == BuildObject) ? ObjLinks : TwrLinks
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    // apb
+    input  logic                                                    apb_psel_i,
+    input  logic                                                    apb_penable_i,
+    input  logic                                                    apb_pwrite_i,
+    input  logic         [    ApbAddrWidth-1:0]                     apb_paddr_i,
+    input  logic         [    ApbDataWidth-1:0]                     apb_pwdata_i,
+    input  logic         [  ApbDataWidth/8-1:0]                     apb_pstrb_i,
+    // protection is ignored by this slave
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [                 2:0]                     apb_pprot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         [    ApbDataWidth-1:0]                     apb_prdata_o,
+    output logic                                                    apb_pready_o,
+    output logic                                                    apb_pslverr_o,
+    output logic                                                    irq_o,
+    // control
+    output logic                                                    enable_o,
+    output logic                                                    sw_resync_o,
+    output logic                                                    commit_req_o,
+    output logic         [   OrbitLenWidth-1:0]                     orbit_len_o,
+    output logic         [ResyncDelayWidth-1:0]                     resync_delay_o,
+    output logic         [   OutDelayWidth-1:0]                     out_delay_o,
+    output logic         [        NumLinks-1:0]                     link_en_o,
+    output logic         [   CrossingWidth-1:0]                     quiet_start_o,
+    output logic         [   OrbitLenWidth-1:0]                     quiet_len_o,
+    output logic         [         PtWidth-1:0]                     ht_threshold_o,
+    output algo_vec_t                                               default_word_o,
+    output logic                                                    default_accept_o,
+    output algo_vec_t                                               mask_o,
+    output algo_vec_t                                               veto_o,
+    output logic         [        NumAlgos-1:0][ PrescaleWidth-1:0] prescale_o,
+    output logic         [        NumAlgos-1:0]                     prescale_clear_o,
+    output logic                                                    counter_clear_o,
+    // sine table
+    output logic                                                    sine_we_o,
+    output logic         [  SineIndexWidth-1:0]                     sine_addr_o,
+    output logic         [       SineWidth-1:0]                     sine_wdata_o,
+    output logic         [  SineIndexWidth-1:0]                     sine_raddr_o,
+    input  logic         [       SineWidth-1:0]                     sine_rdata_i,
+    // shadow model
+    output logic                                                    shd_req_o,
+    output logic                                                    shd_write_o,
+    output row_addr_t                                               shd_row_o,
+    output logic         [  WordIndexWidth-1:0]                     shd_word_o,
+    output logic         [    ApbDataWidth-1:0]                     shd_wdata_o,
+    input  logic                                                    shd_ack_i,
+    input  logic                                                    shd_err_i,
+    input  logic         [    ApbDataWidth-1:0]                     shd_rdata_i,
+    // status
+    input  logic                                                    running_i,
+    input  crossing_t                                               crossing_i,
+    input  logic         [ OrbitCountWidth-1:0]                     orbit_i,
+    input  logic                                                    restart_i,
+    input  logic                                                    restart_scheduled_i,
+    input  logic                                                    evt_read_i,
+    input  logic                                                    event_error_i,
+    input  link_status_t [        NumLinks-1:0]                     link_status_i,
+    input  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors_i,
+    input  logic                                                    link_error_i,
+    output logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear_o,
+    input  epoch_t                                                  epoch_i,
+    input  logic                                                    model_valid_i,
+    input  logic                                                    copying_i,
+    input  logic                                                    pending_i,
+    input  logic                                                    commit_done_i,
+    input  logic                                                    commit_abort_i,
+    input  logic         [ AbortCountWidth-1:0]                     abort_count_i
+);
+
+  localparam int unsigned WordWidth = ApbDataWidth;
+  localparam int unsigned CountWidth = 32;
+  localparam int unsigned AlgoIndexWidth = $clog2(NumAlgos);
+  localparam int unsigned LinkIndexWidth = $clog2(MaxLinks);
+  localparam int unsigned NumClassesBuild = (Build == BuildObject) ? NumClasses : 1;
+  localparam logic [15:0] IdMagic = 16'h4E42;
+  localparam logic [7:0] IdVersion = 8'd1;
+
+  // byte addresses
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrConfig = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrOrbitLen = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrResyncDelay = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrOutDelay = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkEn = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrQuietStart = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrQuietLen = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrHtThreshold = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrDefaultWord = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] AddrDefaultAccept = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] AddrMask = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] AddrVeto = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrIntCause = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrIntEnable = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrEpoch = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrAbortCount = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] AddrEventCount = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrErrorCount = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrOrbitCount = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] AddrCrossing = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] AddrModelAddr = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrModelData = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkStatus = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkErrors = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrPrescale = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrSine = 12'h400;
+
+  // field positions
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlResync = 1;
+  localparam int unsigned CtrlCommit = 2;
+
+  typedef enum logic [4:0] {
+    RegNone,
+    RegId,
+    RegConfig,
+    RegCtrl,
+    RegStatus,
+    RegOrbitLen,
+    RegResyncDelay,
+    RegOutDelay,
+    RegLinkEn,
+    RegQuietStart,
+    RegQuietLen,
+    RegHtThreshold,
+    RegDefaultWord,
+    RegDefaultAccept,
+    RegMask,
+    RegVeto,
+    RegIntCause,
+    RegIntEnable,
+    RegEpoch,
+    RegAbortCount,
+    RegEventCount,
+    RegErrorCount,
+    RegOrbitCount,
+    RegCrossing,
+    RegModelAddr,
+    RegModelData,
+    RegLinkStatus,
+    RegLinkErrors,
+    RegPrescale,
+    RegSine
+  } reg_e;
+
+  // register state
+  logic active_q;
+  logic enable_q;
+  logic [OrbitLenWidth-1:0] orbit_len_q;
+  logic [ResyncDelayWidth-1:0] resync_delay_q;
+  logic [OutDelayWidth-1:0] out_delay_q;
+  logic [NumLinks-1:0] link_en_q;
+  logic [CrossingWidth-1:0] quiet_start_q;
+  logic [OrbitLenWidth-1:0] quiet_len_q;
+  logic [PtWidth-1:0] ht_threshold_q;
+  algo_vec_t default_word_q;
+  logic default_accept_q;
+  algo_vec_t mask_q;
+  algo_vec_t veto_q;
+  logic [NumAlgos-1:0][PrescaleWidth-1:0] prescale_q;
+  logic [NumIrqCauses-1:0] int_cause_q, int_cause_d;
+  logic [NumIrqCauses-1:0] int_enable_q, int_enable_d;
+  logic irq_q;
+  logic [CountWidth-1:0] event_count_q;
+  logic [CountWidth-1:0] error_count_q;
+  row_addr_t model_row_q;
+  logic [WordIndexWidth-1:0] model_word_q;
+  logic read_wait_q;
+
+  // pulses
+  logic [NumAlgos-1:0] prescale_clear_q;
+  logic counter_clear_q;
+  logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear_q;
+  logic sine_we_q;
+  logic [SineIndexWidth-1:0] sine_addr_q;
+  logic [SineWidth-1:0] sine_wdata_q;
+
+  // access decode
+  reg_e reg_sel;
+  logic access;
+  logic model_read;
+  logic ready;
+  logic complete;
+  logic refused;
+  logic wr;
+  logic timing_reg;
+  logic value_refused;
+  logic [WordWidth-1:0] rdata;
+  logic [AlgoIndexWidth-1:0] algo_index;
+  logic [LinkIndexWidth-1:0] link_index;
+  logic [OrbitLenWidth-1:0] wdata_len;
+
+  assign algo_index = apb_paddr_i[2+:AlgoIndexWidth];
+  assign link_index = apb_paddr_i[2+:LinkIndexWidth];
+  assign wdata_len  = apb_pwdata_i[OrbitLenWidth-1:0];
+
+  always_comb begin
+    reg_sel = RegNone;
+    unique case (apb_paddr_i)
+      AddrId: reg_sel = RegId;
+      AddrConfig: reg_sel = RegConfig;
+      AddrCtrl: reg_sel = RegCtrl;
+      AddrStatus: reg_sel = RegStatus;
+      AddrOrbitLen: reg_sel = RegOrbitLen;
+      AddrResyncDelay: reg_sel = RegResyncDelay;
+      AddrOutDelay: reg_sel = RegOutDelay;
+      AddrLinkEn: reg_sel = RegLinkEn;
+      AddrQuietStart: reg_sel = RegQuietStart;
+      AddrQuietLen: reg_sel = RegQuietLen;
+      AddrHtThreshold: reg_sel = RegHtThreshold;
+      AddrDefaultWord: reg_sel = RegDefaultWord;
+      AddrDefaultAccept: reg_sel = RegDefaultAccept;
+      AddrMask: reg_sel = RegMask;
+      AddrVeto: reg_sel = RegVeto;
+      AddrIntCause: reg_sel = RegIntCause;
+      AddrIntEnable: reg_sel = RegIntEnable;
+      AddrEpoch: reg_sel = RegEpoch;
+      AddrAbortCount: reg_sel = RegAbortCount;
+      AddrEventCount: reg_sel = RegEventCount;
+      AddrErrorCount: reg_sel = RegErrorCount;
+      AddrOrbitCount: reg_sel = RegOrbitCount;
+      AddrCrossing: reg_sel = RegCrossing;
+      AddrModelAddr: reg_sel = RegModelAddr;
+      AddrModelData: reg_sel = RegModelData;
+      default: begin
+        if (apb_paddr_i[1:0] == 2'b00) begin
+          if ((apb_paddr_i >> 4) == (AddrLinkStatus >> 4) && (int'(link_index) < NumLinks)) begin
+            reg_sel = RegLinkStatus;
+          end else if ((apb_paddr_i >> 4) == (AddrLinkErrors >> 4) && (int'(link_index) < NumLinks)) begin
+            reg_sel = RegLinkErrors;
+          end else if ((apb_paddr_i >> 7) == (AddrPrescale >> 7)) begin
+            reg_sel = RegPrescale;
+          end else if ((apb_paddr_i >> 10) == (AddrSine >> 10)) begin
+            reg_sel = RegSine;
+          end
+        end
+      end
+    endcase
+  end
+
+  // handshake
+  assign access = active_q && apb_psel_i && apb_penable_i;
+  assign model_read = (reg_sel == RegModelData) && !apb_pwrite_i;
+  assign ready = access && (!model_read || read_wait_q);
+  assign complete = ready;
+
+  assign timing_reg = (reg_sel inside {RegOrbitLen, RegResyncDelay, RegOutDelay, RegLinkEn,
+                                       RegQuietStart, RegQuietLen});
+
+  always_comb begin
+    value_refused = 1'b0;
+    if (reg_sel == RegOrbitLen) begin
+      value_refused = (wdata_len < OrbitLenWidth'(OrbitLenMin))
+          || (wdata_len > OrbitLenWidth'(OrbitLenMax));
+    end else if (reg_sel == RegQuietLen) begin
+      value_refused = wdata_len > orbit_len_q;
+    end
+  end
+
+  always_comb begin
+    refused = 1'b0;
+    if (reg_sel == RegNone) begin
+      refused = 1'b1;
+    end else if (reg_sel == RegModelData) begin
+      refused = apb_pwrite_i ? ((apb_pstrb_i != '1) || shd_err_i) : shd_err_i;
+    end else if (apb_pwrite_i && timing_reg) begin
+      refused = enable_q || value_refused;
+    end
+  end
+
+  assign wr = complete && apb_pwrite_i && !refused;
+
+  // shadow model port, writes answered at once and reads one cycle later
+  assign shd_req_o = access && (reg_sel == RegModelData)
+      && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
+  assign shd_write_o = apb_pwrite_i;
+  assign shd_row_o = model_row_q;
+  assign shd_word_o = model_word_q;
+  assign shd_wdata_o = apb_pwdata_i;
+
+  // read mux
+  always_comb begin
+    rdata = '0;
+    unique case (reg_sel)
+      RegId: rdata = {IdMagic, IdVersion, 7'd0, Build == BuildTower};
+      RegConfig: begin
+        rdata[8:0]   = 9'(NumTrees);
+        rdata[11:9]  = 3'(NumLinks);
+        rdata[14:12] = 3'(NumClassesBuild);
+      end
+      RegCtrl: rdata[CtrlEnable] = enable_q;
+      RegStatus: begin
+        rdata[0] = running_i;
+        rdata[1] = pending_i;
+        rdata[2] = copying_i;
+        rdata[3] = model_valid_i;
+        rdata[4] = restart_scheduled_i;
+        rdata[15:8] = epoch_i;
+      end
+      RegOrbitLen: rdata[OrbitLenWidth-1:0] = orbit_len_q;
+      RegResyncDelay: rdata[ResyncDelayWidth-1:0] = resync_delay_q;
+      RegOutDelay: rdata[OutDelayWidth-1:0] = out_delay_q;
+      RegLinkEn: rdata[NumLinks-1:0] = link_en_q;
+      RegQuietStart: rdata[CrossingWidth-1:0] = quiet_start_q;
+      RegQuietLen: rdata[OrbitLenWidth-1:0] = quiet_len_q;
+      RegHtThreshold: rdata[PtWidth-1:0] = ht_threshold_q;
+      RegDefaultWord: rdata = default_word_q;
+      RegDefaultAccept: rdata[0] = default_accept_q;
+      RegMask: rdata = mask_q;
+      RegVeto: rdata = veto_q;
+      RegIntCause: rdata[NumIrqCauses-1:0] = int_cause_q;
+      RegIntEnable: rdata[NumIrqCauses-1:0] = int_enable_q;
+      RegEpoch: rdata[EpochWidth-1:0] = epoch_i;
+      RegAbortCount: rdata[AbortCountWidth-1:0] = abort_count_i;
+      RegEventCount: rdata = event_count_q;
+      RegErrorCount: rdata = error_count_q;
+      RegOrbitCount: rdata = orbit_i;
+      RegCrossing: rdata[CrossingWidth-1:0] = crossing_i;
+      RegModelAddr: rdata[12:0] = {model_row_q, model_word_q};
+      RegModelData: rdata = shd_rdata_i;
+      RegLinkStatus: begin
+        rdata[LinkStickyBits-1:0] = {
+          link_status_i[link_index].resync,
+          link_status_i[link_index].late,
+          link_status_i[link_index].misaligned,
+          link_status_i[link_index].missing_beat,
+          link_status_i[link_index].framing
+        };
+        rdata[9:8] = link_status_i[link_index].beat3_phase;
+        rdata[10] = link_status_i[link_index].locked;
+        rdata[13:12] = link_status_i[link_index].lead;
+      end
+      RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
+      RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
+      RegSine: rdata[SineWidth-1:0] = sine_rdata_i;
+      default: rdata = '0;
+    endcase
+  end
+
+  assign apb_pready_o  = ready;
+  assign apb_pslverr_o = complete && refused;
+  assign apb_prdata_o  = (complete && !apb_pwrite_i && !refused) ? rdata : '0;
+  assign sine_raddr_o  = apb_paddr_i[2+:SineIndexWidth];
+
+  // interrupt causes, a set wins over its clear
+  always_comb begin
+    logic [NumIrqCauses-1:0] cause_set;
+    logic [NumIrqCauses-1:0] cause_clear;
+    cause_set = '0;
+    cause_set[IrqCommitDone] = commit_done_i;
+    cause_set[IrqCommitAbort] = commit_abort_i;
+    cause_set[IrqLinkError] = link_error_i;
+    cause_set[IrqEventError] = event_error_i;
+    cause_set[IrqResync] = restart_i;
+    cause_clear = (wr && (reg_sel == RegIntCause)) ? apb_pwdata_i[NumIrqCauses-1:0] : '0;
+    int_cause_d = (int_cause_q & ~cause_clear) | cause_set;
+    int_enable_d = (wr && (reg_sel == RegIntEnable)) ? apb_pwdata_i[NumIrqCauses-1:0]
+        : int_enable_q;
+  end
+
+  // control and timing registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q         <= 1'b0;
+      enable_q         <= 1'b0;
+      orbit_len_q      <= OrbitLenWidth'(OrbitLenDefault);
+      resync_delay_q   <= ResyncDelayWidth'(ResyncDelayDefault);
+      out_delay_q      <= '0;
+      link_en_q        <= '1;
+      quiet_start_q    <= '0;
+      quiet_len_q      <= '0;
+      ht_threshold_q   <= '0;
+      default_word_q   <= '0;
+      default_accept_q <= 1'b0;
+      mask_q           <= '0;
+      veto_q           <= '0;
+      int_cause_q      <= '0;
+      int_enable_q     <= '0;
+      irq_q            <= 1'b0;
+      event_count_q    <= '0;
+      error_count_q    <= '0;
+      model_row_q      <= '0;
+      model_word_q     <= '0;
+      read_wait_q      <= 1'b0;
+      counter_clear_q  <= 1'b0;
+    end else begin
+      active_q        <= 1'b1;
+      int_cause_q     <= int_cause_d;
+      int_enable_q    <= int_enable_d;
+      irq_q           <= |(int_cause_d & int_enable_d);
+      event_count_q   <= event_count_q + CountWidth'(evt_read_i);
+      error_count_q   <= error_count_q + CountWidth'(event_error_i);
+      read_wait_q     <= shd_req_o && !apb_pwrite_i;
+      counter_clear_q <= wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlEnable] && !enable_q;
+
+      if (wr) begin
+        unique case (reg_sel)
+          RegCtrl: enable_q <= apb_pwdata_i[CtrlEnable];
+          RegOrbitLen: orbit_len_q <= wdata_len;
+          RegResyncDelay: resync_delay_q <= apb_pwdata_i[ResyncDelayWidth-1:0];
+          RegOutDelay: out_delay_q <= apb_pwdata_i[OutDelayWidth-1:0];
+          RegLinkEn: link_en_q <= apb_pwdata_i[NumLinks-1:0];
+          RegQuietStart: quiet_start_q <= apb_pwdata_i[CrossingWidth-1:0];
+          RegQuietLen: quiet_len_q <= wdata_len;
+          RegHtThreshold: ht_threshold_q <= apb_pwdata_i[PtWidth-1:0];
+          RegDefaultWord: default_word_q <= apb_pwdata_i;
+          RegDefaultAccept: default_accept_q <= apb_pwdata_i[0];
+          RegMask: mask_q <= apb_pwdata_i;
+          RegVeto: veto_q <= apb_pwdata_i;
+          RegModelAddr: {model_row_q, model_word_q} <= apb_pwdata_i[12:0];
+          default: ;
+        endcase
+      end
+
+      // next shadow word after every access that was not refused
+      if (complete && !refused && (reg_sel == RegModelData)) begin
+        {model_row_q, model_word_q} <= {model_row_q, model_word_q} + 1'b1;
+      end
+    end
+  end
+
+  // prescales and write pulses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_q       <= '0;
+      prescale_clear_q <= '0;
+      status_clear_q   <= '0;
+      sine_we_q        <= 1'b0;
+      sine_addr_q      <= '0;
+      sine_wdata_q     <= '0;
+    end else begin
+      prescale_clear_q <= '0;
+      status_clear_q   <= '0;
+      sine_we_q        <= wr && (reg_sel == RegSine);
+      if (wr && (reg_sel == RegPrescale)) begin
+        prescale_q[algo_index]       <= apb_pwdata_i[PrescaleWidth-1:0];
+        prescale_clear_q[algo_index] <= 1'b1;
+      end
+      if (wr && (reg_sel == RegLinkStatus)) begin
+        status_clear_q[link_index] <= apb_pwdata_i[LinkStickyBits-1:0];
+      end
+      if (wr && (reg_sel == RegSine)) begin
+        sine_addr_q  <= apb_paddr_i[2+:SineIndexWidth];
+        sine_wdata_q <= apb_pwdata_i[SineWidth-1:0];
+      end
+    end
+  end
+
+  // outputs
+  assign irq_o = irq_q;
+  assign enable_o = enable_q;
+  assign sw_resync_o = wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlResync];
+  assign commit_req_o = wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlCommit];
+  assign orbit_len_o = orbit_len_q;
+  assign resync_delay_o = resync_delay_q;
+  assign out_delay_o = out_delay_q;
+  assign link_en_o = link_en_q;
+  assign quiet_start_o = quiet_start_q;
+  assign quiet_len_o = quiet_len_q;
+  assign ht_threshold_o = ht_threshold_q;
+  assign default_word_o = default_word_q;
+  assign default_accept_o = default_accept_q;
+  assign mask_o = mask_q;
+  assign veto_o = veto_q;
+  assign prescale_o = prescale_q;
+  assign prescale_clear_o = prescale_clear_q;
+  assign counter_clear_o = counter_clear_q;
+  assign status_clear_o = status_clear_q;
+  assign sine_we_o = sine_we_q;
+  assign sine_addr_o = sine_addr_q;
+  assign sine_wdata_o = sine_wdata_q;
+
+  // checks
+  // the disable condition of each check reads the reset synchronously
+  // verilator lint_off SYNCASYNCNET
+  `NB_ASSERT(ApbEnableNeedsSelect, apb_penable_i |-> apb_psel_i)
+  `NB_ASSERT(ApbSetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  `NB_ASSERT(
+      ApbHoldWhileWaiting,
+      apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_psel_i && apb_penable_i && $stable
+      (apb_paddr_i) && $stable(apb_pwrite_i) && $stable(apb_pwdata_i) && $stable(apb_pstrb_i))
+  `NB_ASSERT(ApbReadyInAccess, apb_pready_o |-> apb_psel_i && apb_penable_i)
+  `NB_ASSERT(ApbErrorWithReady, apb_pslverr_o |-> apb_pready_o)
+  `NB_ASSERT(ApbOneWaitState, apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o)
+  `NB_ASSERT(ShadowReadAnswered, read_wait_q |-> shd_ack_i)
+  `NB_ASSERT(ShadowAckExpected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
+  `NB_ASSERT(ShadowWriteAnswered, shd_req_o && shd_write_o |-> shd_ack_i)
+  `NB_ASSERT_ONEHOT0(PrescaleClearOneHot, prescale_clear_q)
+  `NB_ASSERT_KNOWN(ApbReadyKnown, apb_pready_o)
+  `NB_ASSERT_KNOWN(ApbErrorKnown, apb_pslverr_o)
+  `NB_ASSERT_KNOWN(ApbDataKnown, apb_pready_o ? apb_prdata_o : '0)
+  `NB_ASSERT_KNOWN(IrqKnown, irq_o)
+  `NB_COVER(CoverModelRead, access && model_read && read_wait_q)
+  `NB_COVER(CoverRefused, apb_pslverr_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,337 @@
+`include "nb_assert.svh"
+
+module nb_mdl
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumTrees = 128,
+    parameter int unsigned InFlightCycles = 20,
+    localparam int unsigned TreeRows = 2 * NumTrees,
+    localparam int unsigned RowCount = TreeRows + TailRows
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // shadow access
+    input  logic                            shd_req_i,
+    input  logic                            shd_write_i,
+    input  row_addr_t                       shd_row_i,
+    input  logic      [ WordIndexWidth-1:0] shd_word_i,
+    input  logic      [   ApbDataWidth-1:0] shd_wdata_i,
+    output logic                            shd_ack_o,
+    output logic                            shd_err_o,
+    output logic      [   ApbDataWidth-1:0] shd_rdata_o,
+    // commit conditions
+    input  logic                            commit_req_i,
+    input  logic                            window_open_i,
+    input  logic      [WindowLeftWidth-1:0] window_left_i,
+    input  logic                            restart_scheduled_i,
+    input  logic                            evt_read_i,
+    input  logic                            playback_active_i,
+    // active model
+    output model_wr_t                       model_wr_o,
+    output epoch_t                          epoch_o,
+    output logic                            model_valid_o,
+    output logic                            copying_o,
+    output logic                            pending_o,
+    output logic                            done_o,
+    output logic                            abort_o,
+    output logic      [AbortCountWidth-1:0] abort_count_o
+);
+
+  localparam int unsigned SramAddrWidth = $clog2(ShadowTreeRows);
+  localparam int unsigned TailIndexWidth = $clog2(TailRows);
+  localparam int unsigned InFlightWidth = $clog2(InFlightCycles + 1);
+  localparam int unsigned WordWidth = ApbDataWidth;
+
+  // cycles from the start decision to the first row on the bus
+  localparam int unsigned CopyLatency = 2;
+
+  typedef logic [SramAddrWidth-1:0] sram_addr_t;
+  typedef logic [TailIndexWidth-1:0] tail_index_t;
+  typedef logic [WordsPerRow-1:0][WordWidth-1:0] row_words_t;
+
+  `NB_ASSERT_INIT(trees_in_range, (NumTrees >= 1) && (TreeRows <= ShadowTreeRows))
+  `NB_ASSERT_INIT(word_is_row_slice, WordsPerRow * WordWidth == RowWidth)
+
+  // row map
+  function automatic logic tree_row(row_addr_t row);
+    return row < row_addr_t'(TreeRows);
+  endfunction
+
+  function automatic logic tail_row(row_addr_t row);
+    return (row >= row_addr_t'(RowBias)) && (row <= row_addr_t'(RowLast));
+  endfunction
+
+  function automatic tail_index_t tail_index(row_addr_t row);
+    return TailIndexWidth'(row - row_addr_t'(RowBias));
+  endfunction
+
+  // commit state
+  logic pending_q, pending_d;
+  logic copying_q, copying_d;
+  logic model_valid_q, model_valid_d;
+  epoch_t epoch_q, epoch_d;
+  logic done_q, done_d;
+  logic abort_q, abort_d;
+  logic [AbortCountWidth-1:0] abort_count_q, abort_count_d;
+  logic [InFlightWidth-1:0] in_flight_q, in_flight_d;
+  logic open_pending_q, last_open_q;
+  logic start;
+  logic window_end;
+
+  // copy pipeline
+  logic issue_q, issue_d;
+  row_addr_t issue_index_q, issue_index_d;
+  logic issue;
+  row_addr_t issue_index;
+  row_addr_t issue_row;
+  logic read_valid_q;
+  logic read_last_q;
+  row_addr_t read_row_q;
+  logic write_last_q;
+  logic wr_valid_q;
+  row_addr_t wr_row_q;
+  row_data_t wr_data_q;
+
+  // shadow store
+  row_words_t sram_rdata;
+  row_words_t [TailRows-1:0] tail_q;
+  logic shd_read;
+  logic shd_write;
+  logic shd_refused;
+  logic shd_read_q;
+  logic shd_err_q;
+  logic shd_tail_q;
+  logic [WordIndexWidth-1:0] shd_word_q;
+  logic [WordWidth-1:0] shd_tail_word_q;
+
+  // events in flight
+  always_comb begin
+    in_flight_d = in_flight_q;
+    if (evt_read_i) begin
+      in_flight_d = InFlightWidth'(InFlightCycles);
+    end else if (in_flight_q != '0) begin
+      in_flight_d = in_flight_q - 1'b1;
+    end
+  end
+
+  // copy start
+  assign start = pending_q && !copying_q && window_open_i && (in_flight_q == '0) && !evt_read_i
+      && !restart_scheduled_i && !playback_active_i
+      && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency));
+
+  // a window ends when it closes, or when its last cycle runs straight into the next window
+  assign window_end = open_pending_q && (!window_open_i || last_open_q);
+
+  // row issue
+  assign issue = start || issue_q;
+  assign issue_index = start ? '0 : issue_index_q;
+  assign issue_row = (issue_index < row_addr_t'(TreeRows)) ? issue_index
+      : issue_index - row_addr_t'(TreeRows) + row_addr_t'(RowBias);
+
+  always_comb begin
+    issue_d = issue_q;
+    issue_index_d = issue_index_q;
+    if (issue) begin
+      issue_d = issue_index != row_addr_t'(RowCount - 1);
+      issue_index_d = issue_index + 1'b1;
+    end
+  end
+
+  // commit control
+  always_comb begin
+    pending_d = pending_q;
+    copying_d = copying_q;
+    model_valid_d = model_valid_q;
+    epoch_d = epoch_q;
+    done_d = 1'b0;
+    abort_d = 1'b0;
+    abort_count_d = abort_count_q;
+
+    if (commit_req_i && !pending_q) begin
+      pending_d = 1'b1;
+    end
+
+    if (start) begin
+      copying_d = 1'b1;
+    end
+
+    if (window_end && pending_q && !copying_q) begin
+      abort_d = 1'b1;
+      if (abort_count_q != '1) begin
+        abort_count_d = abort_count_q + 1'b1;
+      end
+    end
+
+    if (write_last_q) begin
+      pending_d = 1'b0;
+      copying_d = 1'b0;
+      model_valid_d = 1'b1;
+      epoch_d = epoch_q + 1'b1;
+      done_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= 1'b0;
+      copying_q      <= 1'b0;
+      model_valid_q  <= 1'b0;
+      epoch_q        <= '0;
+      done_q         <= 1'b0;
+      abort_q        <= 1'b0;
+      abort_count_q  <= '0;
+      in_flight_q    <= '0;
+      open_pending_q <= 1'b0;
+      last_open_q    <= 1'b0;
+      issue_q        <= 1'b0;
+      issue_index_q  <= '0;
+      read_valid_q   <= 1'b0;
+      read_last_q    <= 1'b0;
+      read_row_q     <= '0;
+      write_last_q   <= 1'b0;
+      wr_valid_q     <= 1'b0;
+    end else begin
+      pending_q      <= pending_d;
+      copying_q      <= copying_d;
+      model_valid_q  <= model_valid_d;
+      epoch_q        <= epoch_d;
+      done_q         <= done_d;
+      abort_q        <= abort_d;
+      abort_count_q  <= abort_count_d;
+      in_flight_q    <= in_flight_d;
+      open_pending_q <= window_open_i && pending_q && !copying_q && !start;
+      last_open_q    <= window_left_i == WindowLeftWidth'(1);
+      issue_q        <= issue_d;
+      issue_index_q  <= issue_index_d;
+      read_valid_q   <= issue;
+      read_last_q    <= issue && (issue_index == row_addr_t'(RowCount - 1));
+      read_row_q     <= issue_row;
+      write_last_q   <= read_last_q;
+      wr_valid_q     <= read_valid_q;
+    end
+  end
+
+  // bus row and data are only looked at with the valid bit, so they have no reset
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      wr_row_q <= read_row_q;
+      if (tail_row(read_row_q)) begin
+        wr_data_q <= tail_q[tail_index(read_row_q)];
+      end else begin
+        wr_data_q <= sram_rdata;
+      end
+    end
+  end
+
+  // shadow access
+  assign shd_read = shd_req_i && !shd_write_i;
+  assign shd_write = shd_req_i && shd_write_i;
+  assign shd_refused = !(tree_row(
+      shd_row_i
+  ) || tail_row(
+      shd_row_i
+  )) || (shd_write_i ? pending_q : (copying_q || start));
+
+  // shadow tree rows, one macro per word
+  for (genvar w = 0; w < WordsPerRow; w++) begin : gen_word
+    logic word_hit;
+    logic ce;
+    logic we;
+    sram_addr_t addr;
+
+    assign word_hit = shd_req_i && !shd_refused && tree_row(
+        shd_row_i
+    ) && (shd_word_i == WordIndexWidth'(w));
+    assign ce = issue || word_hit;
+    assign we = !issue && word_hit && shd_write_i;
+    assign addr = issue ? issue_row[SramAddrWidth-1:0] : shd_row_i[SramAddrWidth-1:0];
+
+    nb_ram_sp #(
+        .Width(WordWidth),
+        .Depth(ShadowTreeRows)
+    ) u_ram (
+        .clk_i,
+        .ce_i   (ce),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(shd_wdata_i),
+        .rdata_o(sram_rdata[w])
+    );
+  end
+
+  // shadow tail rows are model data, written before any commit that uses them
+  always_ff @(posedge clk_i) begin
+    if (shd_write && !shd_refused && tail_row(shd_row_i)) begin
+      tail_q[tail_index(shd_row_i)][shd_word_i] <= shd_wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (shd_read) begin
+      shd_tail_word_q <= tail_q[tail_index(shd_row_i)][shd_word_i];
+      shd_word_q <= shd_word_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shd_read_q <= 1'b0;
+      shd_err_q  <= 1'b0;
+      shd_tail_q <= 1'b0;
+    end else begin
+      shd_read_q <= shd_read;
+      if (shd_read) begin
+        shd_err_q  <= shd_refused;
+        shd_tail_q <= tail_row(shd_row_i);
+      end
+    end
+  end
+
+  // writes answer at once, reads one cycle later
+  assign shd_ack_o = shd_write || shd_read_q;
+  assign shd_err_o = shd_write ? shd_refused : (shd_read_q && shd_err_q);
+
+  always_comb begin
+    shd_rdata_o = '0;
+    if (shd_read_q && !shd_err_q) begin
+      shd_rdata_o = shd_tail_q ? shd_tail_word_q : sram_rdata[shd_word_q];
+    end
+  end
+
+  // outputs
+  assign model_wr_o.valid = wr_valid_q;
+  assign model_wr_o.row = wr_row_q;
+  assign model_wr_o.data = wr_data_q;
+  assign epoch_o = epoch_q;
+  assign model_valid_o = model_valid_q;
+  assign copying_o = copying_q;
+  assign pending_o = pending_q;
+  assign done_o = done_q;
+  assign abort_o = abort_q;
+  assign abort_count_o = abort_count_q;
+
+  // checks
+  // the disable condition of each check reads the reset synchronously
+  // verilator lint_off SYNCASYNCNET
+  `NB_ASSERT_NEVER(AccessDuringCopy, issue && shd_req_i && !shd_refused)
+  `NB_ASSERT_NEVER(ReqDuringRead, shd_req_i && shd_read_q)
+  `NB_ASSERT(CopyingIsPending, copying_q |-> pending_q)
+  `NB_ASSERT(StartInWindow,
+             start |-> window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
+  `NB_ASSERT(BusOnlyWhileCopying, wr_valid_q |-> copying_q)
+  `NB_ASSERT_NEVER(DoneWithAbort, done_q && abort_q)
+  `NB_ASSERT(RowsInOrder, wr_valid_q && $past(wr_valid_q) |-> (wr_row_q == $past(wr_row_q)
+                          + 1'b1) || (($past(wr_row_q)
+                          == row_addr_t'(TreeRows - 1)) && (wr_row_q == row_addr_t'(RowBias))))
+  `NB_ASSERT(FirstRowZero, wr_valid_q && !$past(wr_valid_q) |-> wr_row_q == '0)
+  `NB_ASSERT(DoneAfterLastRow, done_q |-> $past(wr_valid_q) && ($past(wr_row_q)
+                               == row_addr_t'(RowLast)))
+  `NB_ASSERT_KNOWN(BusValidKnown, wr_valid_q)
+  `NB_ASSERT_KNOWN(BusKnown, wr_valid_q ? wr_row_q : '0)
+  `NB_ASSERT_KNOWN(StateKnown, {pending_q, copying_q, model_valid_q, epoch_q, done_q, abort_q})
+  `NB_ASSERT_KNOWN(AckKnown, shd_ack_o)
+  `NB_COVER(CoverAbort, abort_q)
+  `NB_COVER(CoverDone, done_q)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
