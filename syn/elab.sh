@@ -12,7 +12,7 @@ mkdir -p "$out"
 log=$out/elab_$build.log
 
 yosys -l "$log" -q -p "
-  read_verilog -lib $platform/verilog/fakeram7_256x32.v $platform/verilog/fakeram7_256x256.v
+  read_liberty -lib $platform/lib/NLDM/fakeram7_256x32.lib $platform/lib/NLDM/fakeram7_256x256.lib
   read_liberty -lib $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   read_slang -D SYNTHESIS -I rtl -f rtl/nb_$build.f --top $top
   hierarchy -check -top $top

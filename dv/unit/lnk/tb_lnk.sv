@@ -1,0 +1,358 @@
+`timescale 1ns / 1ps
+
+module tb_lnk;
+  import nb_pkg::*;
+  import tb_lnk_pkg::*;
+
+  localparam int unsigned SlotsBehind = 2;
+  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
+  localparam int unsigned Watchdog = 200000;
+
+  // clock and dut signals
+  logic                                                    clk = 1'b0;
+  logic                                                    rst_n = 1'b0;
+  logic                                                    enable = 1'b0;
+  logic                                                    ttc_resync = 1'b0;
+  logic                                                    sw_resync = 1'b0;
+  logic         [   OrbitLenWidth-1:0]                     orbit_len = 13'(OrbitLenDefault);
+  logic         [ResyncDelayWidth-1:0]                     resync_delay = 8'(ResyncDelayDefault);
+  crossing_t                                               quiet_start = '0;
+  logic         [   OrbitLenWidth-1:0]                     quiet_len = '0;
+  logic         [        NumLinks-1:0]                     link_en = '1;
+  epoch_t                                                  epoch = '0;
+  logic                                                    model_ok = 1'b1;
+
+  logic         [        NumLinks-1:0][     LinkWidth-1:0] tdata = '0;
+  logic         [        NumLinks-1:0][     UserWidth-1:0] tuser = '0;
+  logic         [        NumLinks-1:0]                     tlast = '0;
+  logic         [        NumLinks-1:0]                     tvalid = '0;
+  logic         [        NumLinks-1:0]                     tready;
+
+  logic                                                    running;
+  phase_t                                                  phase;
+  crossing_t                                               crossing;
+  logic         [ OrbitCountWidth-1:0]                     orbit;
+  logic                                                    restart;
+  logic                                                    restart_scheduled;
+  logic                                                    window_open;
+  logic         [ WindowLeftWidth-1:0]                     window_left;
+  logic                                                    phase_valid;
+  logic                                                    resync_pulse;
+  logic         [       SlotTable-1:0]                     slot_valid;
+  crossing_t    [       SlotTable-1:0]                     slot_crossing;
+
+  logic                                                    evt_valid;
+  payload_t                                                evt_payload;
+  tag_t                                                    evt_tag;
+  logic                                                    evt_read;
+  link_status_t [        NumLinks-1:0]                     status;
+  logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear = '0;
+  logic         [        NumLinks-1:0][LinkCountWidth-1:0] err_count;
+  logic                                                    link_error;
+  logic                                                    event_error;
+
+  always #5 clk = !clk;
+
+  nb_ttc #(
+      .SlotsBehind(SlotsBehind)
+  ) u_ttc (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .enable_i           (enable),
+      .resync_i           (ttc_resync),
+      .sw_resync_i        (sw_resync),
+      .orbit_len_i        (orbit_len),
+      .resync_delay_i     (resync_delay),
+      .quiet_start_i      (quiet_start),
+      .quiet_len_i        (quiet_len),
+      .running_o          (running),
+      .phase_o            (phase),
+      .crossing_o         (crossing),
+      .orbit_o            (orbit),
+      .restart_o          (restart),
+      .restart_scheduled_o(restart_scheduled),
+      .window_open_o      (window_open),
+      .window_left_o      (window_left),
+      .phase_valid_o      (phase_valid),
+      .resync_pulse_o     (resync_pulse),
+      .slot_valid_o       (slot_valid),
+      .slot_crossing_o    (slot_crossing)
+  );
+
+  nb_lnk #(
+      .NumLinks   (NumLinks),
+      .LinkWidth  (LinkWidth),
+      .SlotsBehind(SlotsBehind)
+  ) u_lnk (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tdata_i        (tdata),
+      .tuser_i        (tuser),
+      .tlast_i        (tlast),
+      .tvalid_i       (tvalid),
+      .tready_o       (tready),
+      .enable_i       (enable),
+      .link_en_i      (link_en),
+      .epoch_i        (epoch),
+      .model_ok_i     (model_ok),
+      .running_i      (running),
+      .phase_i        (phase),
+      .phase_valid_i  (phase_valid),
+      .resync_pulse_i (resync_pulse),
+      .slot_valid_i   (slot_valid),
+      .slot_crossing_i(slot_crossing),
+      .orbit_lsb_i    (orbit[OrbitLsbWidth-1:0]),
+      .window_open_i  (window_open),
+      .evt_valid_o    (evt_valid),
+      .evt_payload_o  (evt_payload),
+      .evt_tag_o      (evt_tag),
+      .evt_read_o     (evt_read),
+      .status_o       (status),
+      .status_clear_i (status_clear),
+      .err_count_o    (err_count),
+      .link_error_o   (link_error),
+      .event_error_o  (event_error)
+  );
+
+  // test state
+  string    test_name;
+  int       cur = 0;
+  int       checks = 0;
+  int       errors = 0;
+  segment   seg = new;
+  lnk_model mdl = new;
+  int       pulses_seen;
+  int       events_seen;
+  bit       no_error_expected = 1'b0;
+  int       latency_expected = -1;
+  bit       rst_plan = 1'b0;
+  bit       en_plan = 1'b0;
+  bit       first_cycle_beat = 1'b0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%0d: MISMATCH %s", cur, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many mismatches");
+    end
+  endfunction
+
+  function automatic void check_eq(string what, longint actual, longint expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s: got %0d expected %0d", what, actual, expected));
+    end
+  endfunction
+
+  // outputs of cycle cur, before the inputs of cycle cur change
+  function automatic void check_outputs();
+    int m;
+    int p;
+    int x;
+    int wend;
+    bit open;
+    if (rst_n == 1'b0) return;
+
+    // event record
+    if (mdl.events.exists(cur)) begin
+      expected_t e = mdl.events[cur];
+      check_eq("evt_valid", evt_valid, 1);
+      if (evt_valid) begin
+        events_seen++;
+        check_eq("crossing", evt_tag.crossing, e.crossing);
+        check_eq("orbit_lsb", evt_tag.orbit_lsb, e.orbit_lsb);
+        check_eq("cause", evt_tag.cause, e.cause);
+        check_eq("link_err", evt_tag.link_err, e.link_err);
+        check_eq("epoch", evt_tag.epoch, e.epoch);
+        check_eq("playback", evt_tag.playback, 0);
+        check_eq("tag valid", evt_tag.valid, 1);
+        checks++;
+        if (evt_payload !== e.payload) begin
+          fail($sformatf("payload of crossing %0d", e.crossing));
+        end
+        check_eq("event_error", event_error, e.cause != 0);
+        if (no_error_expected) check_eq("unexpected error", e.cause, 0);
+        if (latency_expected >= 0) check_eq("latency", cur - e.last_beat3, latency_expected);
+        mdl.events[cur].seen = 1'b1;
+      end
+    end else begin
+      check_eq("evt_valid", evt_valid, 0);
+      check_eq("event_error", event_error, 0);
+    end
+    check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
+    if (link_error) begin
+      pulses_seen++;
+      check_eq("link_error cycle", mdl.pulse_cycles.exists(cur - 1), 1);
+    end
+
+    // slot timing
+    if (seg.t0 >= 0 && cur > seg.t0 && cur < seg.check_end) begin
+      check_eq("phase", phase, mod4(cur - mdl.c0));
+      m = floor4(cur - mdl.c0);
+      p = mod4(cur - mdl.c0);
+      if (m >= mdl.first_slot) begin
+        x = mdl.slot_crossing[m];
+        check_eq("running", running, 1);
+        check_eq("crossing_o", crossing, x);
+        check_eq("orbit_o", orbit, mdl.slot_orbit[m]);
+        check_eq("restart_o", restart, (p == 0) && mdl.slot_restart[m]);
+        wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
+            : seg.quiet_start + seg.quiet_len;
+        open = (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
+        check_eq("window_open", window_open, open);
+        check_eq("window_left", window_left, open ? 4 * (wend - x) - p : 0);
+      end else begin
+        check_eq("running before start", running, 0);
+        check_eq("window before start", window_open, 0);
+      end
+    end
+  endfunction
+
+  // inputs of cycle cur
+  task automatic drive_inputs();
+    rst_n = rst_plan;
+    enable = en_plan;
+    ttc_resync = seg.hw_resync_level.exists(cur);
+    sw_resync = seg.sw_resync.exists(cur);
+    model_ok = mdl.model_ok_at(seg, cur);
+    epoch = epoch_t'(mdl.epoch_at(cur));
+    orbit_len = OrbitLenWidth'(seg.orbit_len);
+    resync_delay = ResyncDelayWidth'(seg.delay);
+    quiet_start = crossing_t'(seg.quiet_start);
+    quiet_len = OrbitLenWidth'(seg.quiet_len);
+    link_en = seg.link_en;
+    for (int l = 0; l < NumLinks; l++) begin
+      if (seg.beats[l].exists(cur)) begin
+        beat_t b = seg.beats[l][cur];
+        tvalid[l] = 1'b1;
+        tdata[l]  = b.data;
+        tuser[l]  = {b.num, b.id};
+        tlast[l]  = b.last;
+      end else begin
+        tvalid[l] = 1'b0;
+        tdata[l]  = '0;
+        tuser[l]  = '0;
+        tlast[l]  = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cur++;
+    check_outputs();
+    drive_inputs();
+    #1;
+    checks++;
+    if (tready !== {NumLinks{rst_n}}) fail("tready does not follow reset");
+    if (cur > Watchdog) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  endtask
+
+  task automatic run_until(int cycle);
+    while (cur < cycle) step();
+  endtask
+
+  // run one segment: enable, resyncs and traffic planned in seg, from cur on
+  task automatic run_segment();
+    pulses_seen = 0;
+    events_seen = 0;
+    rst_plan = 1'b1;
+    run_until(seg.enable_at - 1);
+    en_plan = 1'b1;
+    run_until(seg.end_at - 1);
+    en_plan = 1'b0;
+    if (!seg.disable_at_end) rst_plan = 1'b0;
+    step();
+    check_segment();
+  endtask
+
+  function automatic void check_segment();
+    int expected_events = 0;
+    foreach (mdl.events[c]) begin
+      if (c <= cur) begin
+        expected_events++;
+        if (!mdl.events[c].seen) begin
+          fail($sformatf("event of crossing %0d due at %0d not seen", mdl.events[c].crossing, c));
+        end
+      end
+    end
+    checks++;
+    if (expected_events == 0) fail("segment expected no events");
+    check_eq("events seen", events_seen, expected_events);
+    check_eq("link_error pulses", pulses_seen, mdl.pulse_cycles.num());
+    // a reset at the end clears the status, so it is only compared after a disable
+    for (int l = 0; l < NumLinks && seg.disable_at_end; l++) begin
+      check_eq($sformatf("link %0d sticky", l), status[l][LinkStickyBits-1:0], mdl.sticky[l]);
+      check_eq($sformatf("link %0d errors", l), err_count[l], mdl.count[l]);
+      if (seg.enable_at_end) begin
+        check_eq($sformatf("link %0d locked", l), status[l].locked, mdl.locked[l]);
+        if (mdl.locked[l]) check_eq($sformatf("link %0d lead", l), status[l].lead, mdl.lead[l]);
+      end
+      if (mdl.beat3_phase[l] >= 0) begin
+        check_eq($sformatf("link %0d beat3 phase", l), status[l].beat3_phase, mdl.beat3_phase[l]);
+      end
+    end
+    $display("%0d: segment done, %0d events, %0d errored, %0d checks so far", cur, events_seen,
+             mdl.errored, checks);
+  endfunction
+
+  // status clear, written one cycle, gone the next
+  task automatic clear_status();
+    status_clear = '1;
+    step();
+    status_clear = '0;
+    step();
+    for (int l = 0; l < NumLinks; l++) begin
+      check_eq("sticky after clear", status[l][LinkStickyBits-1:0], 0);
+    end
+  endtask
+
+  task automatic reset_block(int cycles);
+    rst_plan = 1'b0;
+    en_plan  = 1'b0;
+    repeat (cycles) begin
+      step();
+      check_eq("no event in reset", evt_valid, 0);
+      check_eq("not running in reset", running, 0);
+    end
+  endtask
+
+  `include "tb_lnk_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "faults";
+    $display("test %s", test_name);
+    reset_block(3);
+    case (test_name)
+      "faults": test_faults();
+      "disabled": test_disabled();
+      "orbit3561": test_orbit3561();
+      "resync_early": test_resync_early();
+      "resync_ambiguous": test_resync_ambiguous();
+      "wrong_id": test_wrong_id();
+      "all_faulty": test_all_faulty();
+      "single_link": test_single_link();
+      "quiet": test_quiet();
+      "reset_traffic": test_reset_traffic();
+      "reset_phase": test_reset_phase();
+      default: begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    if (errors == 0 && checks > 100) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d checks, %0d mismatches", checks, errors);
+      $display("TEST FAILED");
+      $fatal(1, "failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,350 @@
+// record shapes sent by the upstream
+typedef enum int {
+  KindNormal,
+  KindMissing,
+  KindRepeat,
+  KindEarlyLast,
+  KindOrder,
+  KindIdBeat,
+  KindIdOutside,
+  KindLate,
+  KindAbsent,
+  KindWrongId
+} kind_e;
+
+kind_e fault[NumLinks][int];
+int wrong_id[NumLinks][int];
+
+function automatic void add_beat(int l, int c, int num, int id, bit last);
+  beat_t b;
+  b.num = 2'(num);
+  b.id = 12'(id);
+  b.last = last;
+  b.data = {mix32(c * 8 + l + 4), mix32(c * 8 + l)};
+  seg.beats[l][c] = b;
+endfunction
+
+// one record of link l for slot m, beat 3 nominally at c0 + 4m - 2 - 4 lead + shift
+function automatic void send(int l, int m, int lead, int shift = 0);
+  kind_e kind;
+  int    e;
+  int    id;
+  kind = fault[l].exists(m) ? fault[l][m] : KindNormal;
+  e    = mdl.c0 + 4 * m - 2 - 4 * lead + shift;
+  id   = mdl.slot_crossing[m];
+  case (kind)
+    KindAbsent: return;
+    KindLate: e += 4;
+    KindIdOutside: id = (id + 1000) % seg.orbit_len;
+    KindWrongId: id = wrong_id[l][m];
+    default: ;
+  endcase
+  case (kind)
+    KindMissing: begin
+      add_beat(l, e - 3, 0, id, 0);
+      add_beat(l, e - 2, 1, id, 0);
+      add_beat(l, e, 3, id, 1);
+    end
+    KindRepeat: begin
+      add_beat(l, e - 3, 0, id, 0);
+      add_beat(l, e - 2, 1, id, 0);
+      add_beat(l, e - 1, 1, id, 0);
+      add_beat(l, e, 3, id, 1);
+    end
+    KindEarlyLast: begin
+      add_beat(l, e - 3, 0, id, 0);
+      add_beat(l, e - 2, 1, id, 1);
+    end
+    KindOrder: begin
+      add_beat(l, e - 3, 0, id, 0);
+      add_beat(l, e - 2, 2, id, 0);
+      add_beat(l, e - 1, 1, id, 0);
+      add_beat(l, e, 3, id, 1);
+    end
+    KindIdBeat: begin
+      add_beat(l, e - 3, 0, id, 0);
+      add_beat(l, e - 2, 1, id, 0);
+      add_beat(l, e - 1, 2, (id + 1) % seg.orbit_len, 0);
+      add_beat(l, e, 3, id, 1);
+    end
+    default: begin
+      for (int b = 0; b < 4; b++) add_beat(l, e - 3 + b, b, id, b == 3);
+    end
+  endcase
+endfunction
+
+function automatic bit in_window(int m);
+  int x;
+  int wend;
+  x = mdl.slot_crossing[m];
+  wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
+      : seg.quiet_start + seg.quiet_len;
+  return (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
+endfunction
+
+function automatic void stream(int l, int lead, int first, int last, int shift = 0);
+  for (int m = first; m <= last; m++) begin
+    if (!in_window(m)) send(l, m, lead, shift);
+  end
+endfunction
+
+// a fresh segment starting a few cycles from now, run start by a hardware resync
+function automatic void new_segment(int length = 60000, int delay = ResyncDelayDefault);
+  seg = new;
+  mdl = new;
+  foreach (fault[l]) fault[l].delete();
+  seg.delay = delay;
+  seg.enable_at = cur + 5;
+  seg.hw_resync(seg.enable_at + 10);
+  seg.end_at = seg.enable_at + length;
+endfunction
+
+// end the segment right after the read of slot m
+function automatic void end_after_slot(int m);
+  seg.end_at = mdl.c0 + 4 * m + 1;
+endfunction
+
+function automatic void expect_event(int m, int cause, int link_err);
+  int c;
+  c = mdl.c0 + 4 * m + 1;
+  checks++;
+  if (!mdl.events.exists(c)) begin
+    fail($sformatf("scenario: no event for slot %0d", m));
+  end else begin
+    check_eq($sformatf("scenario cause of slot %0d", m), mdl.events[c].cause, cause);
+    check_eq($sformatf("scenario link_err of slot %0d", m), mdl.events[c].link_err, link_err);
+  end
+endfunction
+
+task automatic test_faults();
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  fault[0][20] = KindMissing;
+  fault[1][24] = KindRepeat;
+  fault[2][28] = KindEarlyLast;
+  fault[0][32] = KindOrder;
+  fault[1][36] = KindIdBeat;
+  fault[2][40] = KindIdOutside;
+  fault[0][44] = KindLate;
+  fault[0][45] = KindAbsent;
+  for (int m = 50; m <= 54; m++) fault[1][m] = KindAbsent;
+  stream(0, 0, 0, 200);
+  stream(1, 0, 0, 200);
+  stream(2, 0, 0, 200);
+  // link 3 moves from lead 1 to lead 0, so it relocks
+  stream(3, 1, 0, 99);
+  stream(3, 0, 100, 200);
+  end_after_slot(200);
+  mdl.evaluate(seg);
+  expect_event(19, 0, 0);
+  expect_event(20, 1, 1);
+  expect_event(44, 2, 1);
+  expect_event(45, 4, 1);
+  expect_event(40, 8, 4);
+  expect_event(52, 2, 2);
+  run_segment();
+  clear_status();
+endtask
+
+task automatic test_disabled();
+  new_segment();
+  mdl.schedule(seg);
+  seg.link_en = 4'b1011;
+  for (int m = 0; m <= 2; m++) fault[1][m] = KindIdOutside;
+  for (int m = 0; m <= 150; m++) fault[2][m] = KindRepeat;
+  stream(0, 0, 0, 150);
+  stream(1, 1, 0, 150);
+  stream(2, 0, 0, 150);
+  end_after_slot(150);
+  mdl.evaluate(seg);
+  run_segment();
+  check_eq("unlocked drops", mdl.count[1], 3);
+  clear_status();
+endtask
+
+task automatic test_orbit3561();
+  int last;
+  // a lead-3 record for crossing 0 must start after the run-start resync, or it is flagged
+  new_segment(60000, 20);
+  seg.orbit_len = 3561;
+  seg.model_ok_random = 1'b0;
+  no_error_expected = 1'b1;
+  mdl.schedule(seg);
+  last = 3 * 3561 + 40;
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, last);
+  end_after_slot(last);
+  mdl.evaluate(seg);
+  check_eq("orbit wraps", mdl.slot_orbit[last], 3);
+  run_segment();
+endtask
+
+task automatic test_resync_early();
+  int t;
+  new_segment(60000, 30);
+  mdl.schedule(seg);
+  seg.hw_resync(mdl.c0 + 4 * 100 + 1);
+  t = mdl.c0 + 4 * 250 + 3;
+  seg.software_resync(t);
+  seg.hw_resync(t + 9);
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 400);
+  end_after_slot(400);
+  mdl.evaluate(seg);
+  // restart at the first slot start at or after t + 30, the second one replaced the first
+  check_eq("first restart", mdl.slot_restart[108], 1);
+  check_eq("replaced restart", mdl.slot_restart[259], 0);
+  check_eq("second restart", mdl.slot_restart[261], 1);
+  run_segment();
+endtask
+
+task automatic test_resync_ambiguous();
+  int target;
+  new_segment();
+  seg.orbit_len = 16;
+  seg.link_en   = 4'b0011;
+  mdl.schedule(seg);
+  target = 114;
+  seg.software_resync(mdl.c0 + 4 * target - 17);
+  mdl.schedule(seg);
+  check_eq("old crossing 0", mdl.slot_crossing[target-2], 0);
+  check_eq("old crossing 1", mdl.slot_crossing[target-1], 1);
+  check_eq("new crossing 0", mdl.slot_crossing[target], 0);
+  stream(0, 0, 0, 200);
+  stream(1, 2, 0, 200);
+  end_after_slot(200);
+  seg.model_ok_random = 1'b0;
+  mdl.evaluate(seg);
+  expect_event(target - 2, 0, 0);
+  expect_event(target - 1, 0, 0);
+  expect_event(target, 0, 0);
+  expect_event(target + 1, 0, 0);
+  expect_event(target + 2, 0, 0);
+  run_segment();
+endtask
+
+task automatic test_wrong_id();
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  fault[1][102] = KindWrongId;
+  wrong_id[1][102] = 101;
+  stream(0, 0, 0, 150);
+  stream(1, 2, 0, 150);
+  stream(2, 0, 0, 150);
+  stream(3, 0, 0, 150);
+  end_after_slot(150);
+  mdl.evaluate(seg);
+  expect_event(101, 0, 0);
+  expect_event(102, 8, 2);
+  run_segment();
+endtask
+
+task automatic test_all_faulty();
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) begin
+    fault[l][30] = KindMissing;
+    fault[l][31] = KindAbsent;
+  end
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 60);
+  end_after_slot(60);
+  mdl.evaluate(seg);
+  expect_event(30, 1, 15);
+  expect_event(31, 2, 15);
+  run_segment();
+endtask
+
+task automatic test_single_link();
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  seg.link_en = 4'b0001;
+  mdl.schedule(seg);
+  fault[0][30] = KindAbsent;
+  fault[0][40] = KindIdOutside;
+  fault[0][50] = KindEarlyLast;
+  stream(0, 0, 0, 70);
+  end_after_slot(70);
+  mdl.evaluate(seg);
+  expect_event(30, 2, 1);
+  expect_event(40, 8, 1);
+  expect_event(50, 1, 1);
+  run_segment();
+endtask
+
+task automatic test_quiet();
+  int stray;
+  new_segment();
+  seg.orbit_len = 64;
+  seg.quiet_start = 58;
+  seg.quiet_len = 10;
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 300);
+  // one record inside the window makes that slot an errored event
+  stray = 64 + 60;
+  send(2, stray, 2);
+  end_after_slot(300);
+  mdl.evaluate(seg);
+  expect_event(stray, 2, 11);
+  checks++;
+  if (mdl.events.exists(mdl.c0 + 4 * 59 + 1)) fail("scenario: event inside the window");
+  run_segment();
+  // a window that is not clipped, after a reset so that the error counters start from 0
+  reset_block(3);
+  new_segment();
+  seg.orbit_len   = 64;
+  seg.quiet_start = 10;
+  seg.quiet_len   = 20;
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, 0, 0, 200);
+  end_after_slot(200);
+  mdl.evaluate(seg);
+  run_segment();
+endtask
+
+task automatic test_reset_traffic();
+  int release_at;
+  new_segment();
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 100);
+  seg.end_at = mdl.c0 + 4 * 60 + 1;
+  seg.disable_at_end = 1'b0;
+  mdl.evaluate(seg);
+  run_segment();
+  reset_block(5);
+  // a full record starting in the first cycle after reset is taken and discarded
+  release_at = cur + 1;
+  new_segment();
+  mdl.schedule(seg);
+  for (int b = 0; b < 4; b++) add_beat(0, release_at + b, b, 7, b == 3);
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 80);
+  end_after_slot(80);
+  mdl.evaluate(seg);
+  run_segment();
+  check_eq("beat after reset discarded", err_count[0], mdl.count[0]);
+endtask
+
+task automatic test_reset_phase();
+  int base;
+  for (int k = 0; k < 4; k++) begin
+    reset_block(3 + k);
+    seg = new;
+    mdl = new;
+    foreach (fault[l]) fault[l].delete();
+    // upstream framing is fixed to absolute cycles, reset release moves by k
+    base = ((cur + 24) / 4) * 4;
+    seg.enable_at = cur + 4;
+    seg.hw_resync(base - 16);
+    seg.end_at = base + 400;
+    seg.model_ok_random = 1'b0;
+    mdl.schedule(seg);
+    for (int l = 0; l < NumLinks; l++) stream(l, 0, 0, 80);
+    end_after_slot(80);
+    mdl.evaluate(seg);
+    latency_expected = 3;
+    check_eq("calibrated beat 3 phase", mdl.beat3_phase[0], 2);
+    run_segment();
+  end
+endtask

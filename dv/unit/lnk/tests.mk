@@ -1,0 +1,11 @@
+UNIT_TESTS += unit/lnk:faults
+UNIT_TESTS += unit/lnk:disabled
+UNIT_TESTS += unit/lnk:orbit3561
+UNIT_TESTS += unit/lnk:resync_early
+UNIT_TESTS += unit/lnk:resync_ambiguous
+UNIT_TESTS += unit/lnk:wrong_id
+UNIT_TESTS += unit/lnk:all_faulty
+UNIT_TESTS += unit/lnk:single_link
+UNIT_TESTS += unit/lnk:quiet
+UNIT_TESTS += unit/lnk:reset_traffic
+UNIT_TESTS += unit/lnk:reset_phase

@@ -1,0 +1,287 @@
+`include "nb_assert.svh"
+
+module nb_lnk
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumLinks = ObjLinks,
+    parameter int unsigned LinkWidth = ObjLinkWidth,
+    parameter int unsigned SlotsBehind = 2,
+    localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth
+) (
+    input  logic                                                 clk_i,
+    // the ready outputs follow the reset level, the flops use it asynchronously
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // links
+    input  logic         [     NumLinks-1:0][     LinkWidth-1:0] tdata_i,
+    input  logic         [     NumLinks-1:0][     UserWidth-1:0] tuser_i,
+    input  logic         [     NumLinks-1:0]                     tlast_i,
+    input  logic         [     NumLinks-1:0]                     tvalid_i,
+    output logic         [     NumLinks-1:0]                     tready_o,
+    // control
+    input  logic                                                 enable_i,
+    input  logic         [     NumLinks-1:0]                     link_en_i,
+    input  epoch_t                                               epoch_i,
+    input  logic                                                 model_ok_i,
+    // slot timing from nb_ttc
+    input  logic                                                 running_i,
+    input  phase_t                                               phase_i,
+    input  logic                                                 phase_valid_i,
+    input  logic                                                 resync_pulse_i,
+    input  logic         [    SlotTable-1:0]                     slot_valid_i,
+    input  crossing_t    [    SlotTable-1:0]                     slot_crossing_i,
+    input  logic         [OrbitLsbWidth-1:0]                     orbit_lsb_i,
+    input  logic                                                 window_open_i,
+    // event record
+    output logic                                                 evt_valid_o,
+    output payload_t                                             evt_payload_o,
+    output tag_t                                                 evt_tag_o,
+    output logic                                                 evt_read_o,
+    // status
+    output link_status_t [     NumLinks-1:0]                     status_o,
+    input  logic         [     NumLinks-1:0][LinkStickyBits-1:0] status_clear_i,
+    output logic         [     NumLinks-1:0][LinkCountWidth-1:0] err_count_o,
+    output logic                                                 link_error_o,
+    output logic                                                 event_error_o
+);
+
+  localparam int unsigned CurrentSlot = SlotsBehind;
+  localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth;
+  localparam int unsigned FlagFraming = 0;
+  localparam int unsigned FlagMissing = 1;
+  localparam int unsigned FlagMisaligned = 2;
+  localparam int unsigned FlagLate = 3;
+  localparam int unsigned FlagResync = 4;
+  localparam logic [LinkCountWidth:0] CountMax = {1'b0, {LinkCountWidth{1'b1}}};
+
+  typedef logic [LinkStickyBits-1:0] flags_t;
+
+  logic       [LeadWidth-1:0]                     slot_q;
+  logic                                           read;
+  logic                                           deliver_any;
+  logic                                           event_now;
+
+  logic       [ NumLinks-1:0]                     link_active;
+  logic       [ NumLinks-1:0]                     entry_valid;
+  logic       [ NumLinks-1:0][   RecordWidth-1:0] entry_data;
+  flags_t     [ NumLinks-1:0]                     entry_flags;
+  flags_t     [ NumLinks-1:0]                     status_set;
+  logic       [ NumLinks-1:0][               1:0] count_inc;
+  logic       [ NumLinks-1:0]                     locked;
+  logic       [ NumLinks-1:0][     LeadWidth-1:0] lead;
+  phase_t     [ NumLinks-1:0]                     beat3_phase;
+
+  flags_t     [ NumLinks-1:0]                     sticky_q;
+  flags_t     [ NumLinks-1:0]                     sticky_d;
+  logic       [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
+  logic       [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
+  logic                                           link_error_q;
+  logic                                           newly_set;
+
+  payload_t                                       payload_d;
+  payload_t                                       payload_q;
+  tag_t                                           tag_d;
+  tag_t                                           tag_q;
+  logic                                           evt_valid_q;
+  logic                                           event_error_q;
+  link_mask_t                                     link_err;
+  err_cause_t                                     cause;
+
+  // no backpressure, ready whenever out of reset
+  assign tready_o = {NumLinks{rst_ni}};
+
+  // slot index of the alignment buffers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (phase_i == phase_t'(SlotCycles - 1)) begin
+      slot_q <= slot_q + LeadWidth'(1);
+    end
+  end
+
+  assign read = enable_i && running_i && (phase_i == '0);
+
+  // per-link receivers
+  for (genvar l = 0; l < NumLinks; l++) begin : g_link
+    logic                                         rec_valid;
+    crossing_t                                    rec_crossing;
+    logic      [BeatsPerEvent-1:0][LinkWidth-1:0] rec_data;
+    logic                                         rec_framing;
+    logic                                         rec_missing;
+    logic                                         rec_resync;
+
+    assign link_active[l] = enable_i && link_en_i[l];
+
+    nb_lnk_frame #(
+        .LinkWidth(LinkWidth)
+    ) u_frame (
+        .clk_i,
+        .rst_ni,
+        .active_i      (link_active[l]),
+        .tdata_i       (tdata_i[l]),
+        .tuser_i       (tuser_i[l]),
+        .tlast_i       (tlast_i[l]),
+        .tvalid_i      (tvalid_i[l]),
+        .resync_i      (resync_pulse_i),
+        .phase_i       (phase_i),
+        .rec_valid_o   (rec_valid),
+        .rec_crossing_o(rec_crossing),
+        .rec_data_o    (rec_data),
+        .rec_framing_o (rec_framing),
+        .rec_missing_o (rec_missing),
+        .rec_resync_o  (rec_resync),
+        .beat3_phase_o (beat3_phase[l])
+    );
+
+    // records that end before the run-start resync has set the phase are discarded
+    nb_lnk_align #(
+        .LinkWidth  (LinkWidth),
+        .SlotsBehind(SlotsBehind)
+    ) u_align (
+        .clk_i,
+        .rst_ni,
+        .active_i       (link_active[l] && phase_valid_i),
+        .rec_valid_i    (rec_valid),
+        .rec_crossing_i (rec_crossing),
+        .rec_data_i     (rec_data),
+        .rec_framing_i  (rec_framing),
+        .rec_missing_i  (rec_missing),
+        .rec_resync_i   (rec_resync),
+        .slot_i         (slot_q),
+        .slot_valid_i   (slot_valid_i),
+        .slot_crossing_i(slot_crossing_i),
+        .read_i         (read),
+        .entry_valid_o  (entry_valid[l]),
+        .entry_data_o   (entry_data[l]),
+        .entry_flags_o  (entry_flags[l]),
+        .status_set_o   (status_set[l]),
+        .count_inc_o    (count_inc[l]),
+        .locked_o       (locked[l]),
+        .lead_o         (lead[l])
+    );
+  end
+
+  // event rule
+  assign deliver_any = |(link_en_i & entry_valid);
+  assign event_now   = read && (!window_open_i || deliver_any);
+
+  always_comb begin
+    payload_d = '0;
+    link_err  = '0;
+    cause     = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      if (link_en_i[l]) begin
+        if (entry_valid[l]) begin
+          payload_d[l*RecordWidth+:RecordWidth] = entry_data[l];
+          cause.framing |= entry_flags[l][FlagFraming] || entry_flags[l][FlagMissing];
+          cause.misaligned |= entry_flags[l][FlagMisaligned];
+          cause.late |= entry_flags[l][FlagLate];
+          cause.resync |= entry_flags[l][FlagResync];
+          link_err[l] = entry_flags[l] != '0;
+        end else begin
+          cause.missing |= 1'b1;
+          link_err[l] = 1'b1;
+        end
+      end
+    end
+    cause.model = !model_ok_i;
+  end
+
+  always_comb begin
+    tag_d           = '0;
+    tag_d.valid     = 1'b1;
+    tag_d.crossing  = slot_crossing_i[CurrentSlot];
+    tag_d.orbit_lsb = orbit_lsb_i;
+    tag_d.cause     = cause;
+    tag_d.link_err  = link_err;
+    tag_d.playback  = 1'b0;
+    tag_d.epoch     = epoch_i;
+  end
+
+  // event register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q   <= 1'b0;
+      event_error_q <= 1'b0;
+      tag_q         <= '0;
+    end else begin
+      evt_valid_q   <= event_now;
+      event_error_q <= event_now && (cause != '0);
+      if (event_now) begin
+        tag_q <= tag_d;
+      end
+    end
+  end
+
+  // payload has no reset, evt_valid qualifies it
+  always_ff @(posedge clk_i) begin
+    if (event_now) begin
+      payload_q <= payload_d;
+    end
+  end
+
+  assign evt_valid_o   = evt_valid_q;
+  assign evt_payload_o = payload_q;
+  assign evt_tag_o     = tag_q;
+  assign evt_read_o    = event_now;
+  assign event_error_o = event_error_q;
+
+  // sticky status and error counters
+  always_comb begin
+    newly_set = 1'b0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      sticky_d[l] = (sticky_q[l] & ~status_clear_i[l]) | status_set[l];
+      newly_set |= (status_set[l] & ~sticky_q[l]) != '0;
+      count_sum[l] = {1'b0, count_q[l]} + (LinkCountWidth + 1)'(count_inc[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q     <= '0;
+      count_q      <= '0;
+      link_error_q <= 1'b0;
+    end else begin
+      sticky_q     <= sticky_d;
+      link_error_q <= newly_set;
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        count_q[l] <= (count_sum[l] > CountMax) ? CountMax[LinkCountWidth-1:0]
+            : count_sum[l][LinkCountWidth-1:0];
+      end
+    end
+  end
+
+  assign link_error_o = link_error_q;
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_status
+    always_comb begin
+      status_o[l]              = '0;
+      status_o[l].lead         = lead[l];
+      status_o[l].locked       = locked[l];
+      status_o[l].beat3_phase  = beat3_phase[l];
+      status_o[l].resync       = sticky_q[l][FlagResync];
+      status_o[l].late         = sticky_q[l][FlagLate];
+      status_o[l].misaligned   = sticky_q[l][FlagMisaligned];
+      status_o[l].missing_beat = sticky_q[l][FlagMissing];
+      status_o[l].framing      = sticky_q[l][FlagFraming];
+    end
+    assign err_count_o[l] = count_q[l];
+  end
+
+  // checks
+  `NB_ASSERT_INIT(payload_fits, NumLinks * RecordWidth == PayloadWidth)
+  `NB_ASSERT_INIT(links_fit_mask, NumLinks <= MaxLinks)
+  `NB_ASSERT(tready_high, tready_o == '1)
+  `NB_ASSERT_KNOWN(tready_known, tready_o)
+  `NB_ASSERT(tready_follows_reset, tready_o == {NumLinks{rst_ni}}, clk_i, 1'b1)
+  `NB_ASSERT(read_in_phase0, event_now |-> phase_i == '0 && running_i)
+  `NB_ASSERT(one_read_per_slot, event_now |-> !$past(event_now) && !$past(event_now, 2) && !$past
+                                (event_now, 3))
+  `NB_ASSERT(slot_table_current, running_i |-> slot_valid_i[CurrentSlot])
+  `NB_ASSERT_KNOWN(valid_known, {evt_valid_o, evt_read_o, link_error_o, event_error_o})
+  `NB_ASSERT_KNOWN(tag_known, evt_valid_o ? evt_tag_o : '0)
+  `NB_ASSERT_KNOWN(payload_known, evt_valid_o ? evt_payload_o : '0)
+  `NB_ASSERT(error_with_event, event_error_o |-> evt_valid_o && evt_tag_o.cause != '0)
+
+endmodule
