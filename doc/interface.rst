@@ -203,8 +203,16 @@ An event is errored when any enabled link has no record for its slot, or a
 flagged record. Disabled links (``LINK_EN`` bit clear) contribute objects
 of all zeros (object build) or zero sums (tower build) and never an error.
 
-A resync flags the record that is in progress on each link (beats 0 to 2
-received, beat 3 not yet) when ``t`` falls. Its event is errored.
+A resync flags the record that is in progress on each link when ``t``
+falls, that is a record with a beat before ``t`` that had not ended before
+``t``. Its event is errored. A record that ends at or before ``t`` is
+placed in the old numbering. The upstream must therefore start the new
+numbering after the pulse, which holds when ``RESYNC_DELAY`` is at least
+4 times the largest lead plus 5 (17 for a lead of 3).
+
+The payload of an event holds each enabled link's record as received.
+Beats that were not received read as zero, a flagged record keeps its
+data, and a link without a record for the slot contributes zeros.
 
 Event tag and error causes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
