@@ -1,0 +1,5 @@
+UNIT_TESTS += unit/tree:full_rate
+UNIT_TESTS += unit/tree:gaps
+UNIT_TESTS += unit/tree:equal
+UNIT_TESTS += unit/tree:index
+UNIT_TESTS += unit/tree:reset

@@ -1,0 +1,1 @@
+UNIT_TESTS += unit/tree128:full_rate

@@ -1,0 +1,5 @@
+UNIT_TESTS += unit/tree32:full_rate
+UNIT_TESTS += unit/tree32:gaps
+UNIT_TESTS += unit/tree32:equal
+UNIT_TESTS += unit/tree32:index
+UNIT_TESTS += unit/tree32:reset

@@ -1,0 +1,129 @@
+`include "nb_assert.svh"
+
+module nb_fsel
+  import nb_pkg::*;
+(
+    input  logic                                             clk_i,
+    // disable iff samples the reset, which verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                             fv_valid_i,
+    input  feature_vec_t                                     fv_i,
+    input  feature_index_t [SlotCycles-1:0][GatherWidth-1:0] feature_index_i,
+    input  node_sel_t      [SlotCycles-1:0][   NumNodes-1:0] node_sel_i,
+    output logic                                             node_valid_o,
+    output phase_t                                           node_phase_o,
+    output feature_t       [  NumNodes-1:0]                  node_x_o
+);
+
+  localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
+
+  // fanout register
+  logic         fanout_clk;
+  feature_vec_t feature_q;
+
+  nb_clk_gate u_fanout_gate (
+      .clk_i,
+      .en_i     (fv_valid_i),
+      .test_en_i(1'b0),
+      .clk_o    (fanout_clk)
+  );
+
+  // held for the 4 phases of the event, no reset because nothing reads it before a load
+  always_ff @(posedge fanout_clk) begin
+    feature_q <= fv_i;
+  end
+
+  // fold sequencer
+  logic   fanout_valid_d;
+  logic   fanout_valid_q;
+  phase_t fanout_phase_d;
+  phase_t fanout_phase_q;
+
+  assign fanout_valid_d = fv_valid_i | (fanout_valid_q & (fanout_phase_q != LastPhase));
+  assign fanout_phase_d = fv_valid_i ? '0 : fanout_phase_q + phase_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fanout_valid_q <= 1'b0;
+      fanout_phase_q <= '0;
+    end else begin
+      fanout_valid_q <= fanout_valid_d;
+      fanout_phase_q <= fanout_phase_d;
+    end
+  end
+
+  // gather
+  feature_t [GatherWidth-1:0] gather_d;
+  feature_t [GatherWidth-1:0] gather_q;
+  logic                       gather_valid_q;
+  phase_t                     gather_phase_q;
+
+  always_comb begin
+    for (int g = 0; g < GatherWidth; g++) begin
+      gather_d[g] = feature_q[feature_index_i[fanout_phase_q][g]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gather_q <= gather_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_valid_q <= 1'b0;
+      gather_phase_q <= '0;
+    end else begin
+      gather_valid_q <= fanout_valid_q;
+      gather_phase_q <= fanout_phase_q;
+    end
+  end
+
+  // node select
+  feature_t [NumNodes-1:0] node_x_d;
+  feature_t [NumNodes-1:0] node_x_q;
+  logic                    node_valid_q;
+  phase_t                  node_phase_q;
+
+  always_comb begin
+    for (int n = 0; n < NumNodes; n++) begin
+      node_x_d[n] = gather_q[node_sel_i[gather_phase_q][n]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    node_x_q <= node_x_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_valid_q <= 1'b0;
+      node_phase_q <= '0;
+    end else begin
+      node_valid_q <= gather_valid_q;
+      node_phase_q <= gather_phase_q;
+    end
+  end
+
+  assign node_valid_o = node_valid_q;
+  assign node_phase_o = node_phase_q;
+  assign node_x_o     = node_x_q;
+
+  // checks
+  logic   fanout_more;
+  phase_t phase_next;
+
+  assign fanout_more = fanout_valid_q && fanout_phase_q != LastPhase;
+  assign phase_next  = fanout_phase_q + phase_t'(1);
+
+  `NB_ASSERT_INIT(fold_fits_phase, SlotCycles == (1 << PhaseWidth))
+  `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
+  `NB_ASSERT_KNOWN(node_valid_known, node_valid_o)
+  `NB_ASSERT_NEVER(event_while_busy, fv_valid_i && fanout_more)
+  `NB_ASSERT(phase_starts_at_zero, fv_valid_i |=> fanout_valid_q && fanout_phase_q == '0)
+  `NB_ASSERT(phase_advances, fanout_more |=> fanout_valid_q && fanout_phase_q == $past(phase_next))
+  `NB_ASSERT(phase_follows, fanout_valid_q && fanout_phase_q != '0 |-> $past(fanout_more))
+  `NB_ASSERT(features_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(feature_q))
+
+endmodule

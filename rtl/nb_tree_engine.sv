@@ -1,0 +1,147 @@
+`include "nb_assert.svh"
+
+module nb_tree_engine
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumEngines  = 32,
+    parameter int unsigned EngineIndex = 0
+) (
+    input  logic         clk_i,
+    // disable iff samples the reset, which verilator takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic         rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic         fv_valid_i,
+    input  feature_vec_t fv_i,
+    input  model_wr_t    model_wr_i,
+    output logic         leaf_valid_o,
+    output phase_t       leaf_phase_o,
+    output leaf_t        leaf_o,
+    output class_t       class_o
+);
+
+  // tree records
+  feature_index_t [SlotCycles-1:0][GatherWidth-1:0] feature_index;
+  node_sel_t      [SlotCycles-1:0][   NumNodes-1:0] node_sel;
+  threshold_t     [SlotCycles-1:0][   NumNodes-1:0] threshold;
+  leaf_t          [SlotCycles-1:0][  NumLeaves-1:0] leaf;
+  class_t         [SlotCycles-1:0]                  class_tag;
+
+  nb_tree_bank #(
+      .NumEngines (NumEngines),
+      .EngineIndex(EngineIndex)
+  ) u_bank (
+      .clk_i,
+      .rst_ni,
+      .model_wr_i,
+      .feature_index_o(feature_index),
+      .node_sel_o     (node_sel),
+      .threshold_o    (threshold),
+      .leaf_o         (leaf),
+      .class_o        (class_tag)
+  );
+
+  // gather and node select
+  logic                    node_valid;
+  phase_t                  node_phase;
+  feature_t [NumNodes-1:0] node_x;
+
+  nb_fsel u_fsel (
+      .clk_i,
+      .rst_ni,
+      .fv_valid_i,
+      .fv_i,
+      .feature_index_i(feature_index),
+      .node_sel_i     (node_sel),
+      .node_valid_o   (node_valid),
+      .node_phase_o   (node_phase),
+      .node_x_o       (node_x)
+  );
+
+  // compare, equal goes left
+  logic   [NumNodes-1:0] go_left_d;
+  logic   [NumNodes-1:0] go_left_q;
+  logic                  compare_valid_q;
+  phase_t                compare_phase_q;
+
+  always_comb begin
+    for (int n = 0; n < NumNodes; n++) begin
+      go_left_d[n] = node_x[n] <= threshold[node_phase][n];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    go_left_q <= go_left_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q <= 1'b0;
+      compare_phase_q <= '0;
+    end else begin
+      compare_valid_q <= node_valid;
+      compare_phase_q <= node_phase;
+    end
+  end
+
+  // leaf select
+  // A leaf is reached when every node on its path took the branch named by the leaf index bits,
+  // so exactly one leaf is reached and the select is an and-or over the leaves.
+  logic   [NumLeaves-1:0] reached;
+  leaf_t                  leaf_d;
+  leaf_t                  leaf_q;
+  class_t                 class_q;
+  logic                   leaf_valid_q;
+  phase_t                 leaf_phase_q;
+
+  always_comb begin
+    for (int m = 0; m < NumLeaves; m++) begin
+      int unsigned node;
+      logic        go_right;
+      node       = 0;
+      reached[m] = 1'b1;
+      for (int level = TreeDepth - 1; level >= 0; level--) begin
+        go_right   = 1'((m >> level) & 1);
+        reached[m] = reached[m] & (go_left_q[node] ^ go_right);
+        node       = 2 * node + 1 + 32'(go_right);
+      end
+    end
+  end
+
+  always_comb begin
+    leaf_d = '0;
+    for (int m = 0; m < NumLeaves; m++) begin
+      leaf_d = leaf_d | (leaf[compare_phase_q][m] & {LeafWidth{reached[m]}});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    leaf_q  <= leaf_d;
+    class_q <= class_tag[compare_phase_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_valid_q <= 1'b0;
+      leaf_phase_q <= '0;
+    end else begin
+      leaf_valid_q <= compare_valid_q;
+      leaf_phase_q <= compare_phase_q;
+    end
+  end
+
+  assign leaf_valid_o = leaf_valid_q;
+  assign leaf_phase_o = leaf_phase_q;
+  assign leaf_o       = leaf_q;
+  assign class_o      = class_q;
+
+  // checks
+  logic leaf_more;
+
+  assign leaf_more = leaf_valid_o && leaf_phase_o != phase_t'(SlotCycles - 1);
+
+  `NB_ASSERT(one_leaf_reached, compare_valid_q |-> $onehot(reached))
+  `NB_ASSERT_KNOWN(leaf_valid_known, leaf_valid_o)
+  `NB_ASSERT(leaf_phase_follows, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_more))
+
+endmodule
