@@ -1,0 +1,13 @@
+UNIT_TESTS += unit/feat:random_std
+UNIT_TESTS += unit/feat:random_table
+UNIT_TESTS += unit/feat:random_xinit:+verilator+rand+reset+2,+verilator+seed+5
+UNIT_TESTS += unit/feat:dphi_edges
+UNIT_TESTS += unit/feat:dr2_sat
+UNIT_TESTS += unit/feat:ht_sat
+UNIT_TESTS += unit/feat:ht_threshold
+UNIT_TESTS += unit/feat:mht_quadrants
+UNIT_TESTS += unit/feat:mht_sat
+UNIT_TESTS += unit/feat:sine_update
+UNIT_TESTS += unit/feat:sine_readback
+UNIT_TESTS += unit/feat:reset_mid
+UNIT_TESTS += unit/feat:tower

@@ -1,0 +1,216 @@
+`include "nb_assert.svh"
+
+module nb_feat
+  import nb_pkg::*;
+#(
+    parameter build_e Build = BuildObject
+) (
+    input  logic                              clk_i,
+    // assertions sample the reset in their disable condition, the flops use it asynchronously
+    // verilator lint_off SYNCASYNCNET
+    input  logic                              rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                              evt_valid_i,
+    // the object build ignores the reserved bits 63:48 of every object
+    // verilator lint_off UNUSEDSIGNAL
+    input  payload_t                          evt_payload_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  tag_t                              evt_tag_i,
+    // the tower build computes no HT, so only the object build reads the threshold
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [       PtWidth-1:0] ht_threshold_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                              sine_we_i,
+    input  logic         [SineIndexWidth-1:0] sine_addr_i,
+    input  logic         [     SineWidth-1:0] sine_wdata_i,
+    input  logic         [SineIndexWidth-1:0] sine_raddr_i,
+    output logic         [     SineWidth-1:0] sine_rdata_o,
+    output logic                              fv_valid_o,
+    output feature_vec_t                      fv_o,
+    output tag_t                              fv_tag_o
+);
+
+  typedef logic [SineEntries-1:0][SineWidth-1:0] sine_table_t;
+
+  // sign-extended value with bit 15 inverted, so unsigned order is signed order
+  function automatic feature_t offset_code(logic signed [FeatureWidth-1:0] value);
+    return {~value[FeatureWidth-1], value[FeatureWidth-2:0]};
+  endfunction
+
+  // the tower build reads the table only through the SINE registers
+  // verilator lint_off UNUSEDSIGNAL
+  sine_table_t sine_table;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // sine table, present in both builds for register readback
+  nb_feat_sine u_sine (
+      .clk_i,
+      .rst_ni,
+      .write_i      (sine_we_i),
+      .write_index_i(sine_addr_i),
+      .write_data_i (sine_wdata_i),
+      .read_index_i (sine_raddr_i),
+      .read_data_o  (sine_rdata_o),
+      .table_o      (sine_table)
+  );
+
+  if (Build == BuildObject) begin : g_object
+
+    localparam int unsigned PairRanks = 4;
+    localparam int unsigned RankedDelay = LatFeatObj - LatSort - 1;
+    localparam int unsigned PairLatency = 3;
+    localparam int unsigned MhtLatency = SlotCycles + 2;
+
+    object_set_t objects;
+    logic [NumObjects-1:0][PtWidth-1:0] object_pt;
+    logic [NumObjects-1:0][PhiWidth-1:0] object_phi;
+
+    logic sort_valid;
+    ranked_set_t sort_ranked;
+
+    // quality travels with the object but feeds no feature
+    // verilator lint_off UNUSEDSIGNAL
+    ranked_set_t [RankedDelay-1:0] ranked_q;
+    // verilator lint_on UNUSEDSIGNAL
+
+    logic [PairRanks-1:0][EtaWidth-1:0] pair_eta;
+    logic [PairRanks-1:0][PhiWidth-1:0] pair_phi;
+    logic pair_valid;
+    logic [NumPairs-1:0][PhiWidth-1:0] pair_dphi;
+    logic [NumPairs-1:0][FeatureWidth-1:0] pair_dr2;
+
+    logic mht_done;
+    logic [PtWidth-1:0] mht_ht;
+    logic [HtCountWidth-1:0] mht_count;
+    logic signed [FeatureWidth-1:0] mht_x;
+    logic signed [FeatureWidth-1:0] mht_y;
+
+    tag_t [LatFeatObj-1:0] tag_q;
+    logic [LatFeatObj-1:0] valid_q;
+
+    feature_vec_t fv_d;
+    feature_vec_t fv_q;
+
+    // object unpacking
+    for (genvar object = 0; object < NumObjects; object++) begin : g_unpack
+      assign objects[object]    = object_t'(evt_payload_i[ObjectSlot*object+:ObjectWidth]);
+      assign object_pt[object]  = objects[object].pt;
+      assign object_phi[object] = objects[object].phi;
+    end
+
+    // ranking
+    nb_sort u_sort (
+        .clk_i,
+        .rst_ni,
+        .in_valid_i (evt_valid_i),
+        .objects_i  (objects),
+        .out_valid_o(sort_valid),
+        .ranked_o   (sort_ranked)
+    );
+
+    // ranked objects wait for the pair features
+    // datapath registers carry no reset, the valid pipelines qualify them
+    always_ff @(posedge clk_i) begin
+      ranked_q <= {ranked_q[RankedDelay-2:0], sort_ranked};
+    end
+
+    // pair features of ranks 0 to 3
+    for (genvar rank = 0; rank < PairRanks; rank++) begin : g_pair_in
+      assign pair_eta[rank] = sort_ranked[rank].eta;
+      assign pair_phi[rank] = sort_ranked[rank].phi;
+    end
+
+    nb_feat_pair #(
+        .PairRanks(PairRanks)
+    ) u_pair (
+        .clk_i,
+        .rst_ni,
+        .valid_i(sort_valid),
+        .eta_i  (pair_eta),
+        .phi_i  (pair_phi),
+        .valid_o(pair_valid),
+        .dphi_o (pair_dphi),
+        .dr2_o  (pair_dr2)
+    );
+
+    // ht, count and missing ht beside the sort
+    nb_feat_mht u_mht (
+        .clk_i,
+        .rst_ni,
+        .valid_i    (evt_valid_i),
+        .pt_i       (object_pt),
+        .phi_i      (object_phi),
+        .threshold_i(ht_threshold_i),
+        .table_i    (sine_table),
+        .done_o     (mht_done),
+        .ht_o       (mht_ht),
+        .count_o    (mht_count),
+        .mht_x_o    (mht_x),
+        .mht_y_o    (mht_y)
+    );
+
+    // tag and valid
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_q   <= '0;
+        valid_q <= '0;
+      end else begin
+        tag_q   <= {tag_q[LatFeatObj-2:0], evt_tag_i};
+        valid_q <= {valid_q[LatFeatObj-2:0], evt_valid_i};
+      end
+    end
+
+    // feature vector
+    always_comb begin
+      fv_d = '0;
+      for (int rank = 0; rank < NumRanked; rank++) begin
+        fv_d[FeatPtBase+rank] = ranked_q[RankedDelay-1][rank].pt;
+        fv_d[FeatEtaBase+rank] =
+            offset_code(FeatureWidth'($signed(ranked_q[RankedDelay-1][rank].eta)));
+        fv_d[FeatPhiBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].phi);
+        fv_d[FeatTypeBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].kind);
+      end
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        fv_d[FeatDphiBase+pair] = offset_code(FeatureWidth'($signed(pair_dphi[pair])));
+        fv_d[FeatDr2Base+pair]  = pair_dr2[pair];
+      end
+      fv_d[FeatHt]      = mht_ht;
+      fv_d[FeatHtCount] = FeatureWidth'(mht_count);
+      fv_d[FeatMhtX]    = offset_code(mht_x);
+      fv_d[FeatMhtY]    = offset_code(mht_y);
+    end
+
+    always_ff @(posedge clk_i) begin
+      fv_q <= fv_d;
+    end
+
+    assign fv_valid_o = valid_q[LatFeatObj-1];
+    assign fv_o       = fv_q;
+    assign fv_tag_o   = tag_q[LatFeatObj-1];
+
+    // assertions
+    `NB_ASSERT(SortAligned, sort_valid == valid_q[LatSort-1])
+    `NB_ASSERT(PairAligned, pair_valid == valid_q[LatSort+PairLatency-1])
+    `NB_ASSERT(MhtAligned, mht_done == valid_q[MhtLatency-1])
+    `NB_ASSERT(MhtBesideSort, mht_done == pair_valid)
+    `NB_ASSERT_INIT(PairFitsBudget, LatSort + PairLatency + 1 == LatFeatObj)
+    `NB_ASSERT_INIT(RankedMatchesPair, RankedDelay == PairLatency)
+    `NB_ASSERT_INIT(MhtFitsBudget, MhtLatency + 1 == LatFeatObj)
+
+  end else begin : g_tower
+
+    // the 64 sums are the features, passed on in the same cycle
+    assign fv_valid_o = evt_valid_i;
+    assign fv_o       = feature_vec_t'(evt_payload_i);
+    assign fv_tag_o   = evt_tag_i;
+
+    `NB_ASSERT_INIT(NoLatency, LatFeatTwr == 0)
+
+  end
+
+  // assertions
+  `NB_ASSERT_KNOWN(EvtValidKnown, evt_valid_i)
+  `NB_ASSERT_KNOWN(FvValidKnown, fv_valid_o)
+  `NB_ASSERT(FvKnown, fv_valid_o |-> !$isunknown({fv_o, fv_tag_o}))
+
+endmodule

@@ -1,0 +1,235 @@
+`include "nb_assert.svh"
+
+module nb_feat_mht
+  import nb_pkg::*;
+(
+    input  logic                                          clk_i,
+    // assertions sample the reset in their disable condition, the flops use it asynchronously
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                          rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                          valid_i,
+    input  logic        [  NumObjects-1:0][  PtWidth-1:0] pt_i,
+    input  logic        [  NumObjects-1:0][ PhiWidth-1:0] phi_i,
+    input  logic        [     PtWidth-1:0]                threshold_i,
+    input  logic        [ SineEntries-1:0][SineWidth-1:0] table_i,
+    output logic                                          done_o,
+    output logic        [     PtWidth-1:0]                ht_o,
+    output logic        [HtCountWidth-1:0]                count_o,
+    output logic signed [FeatureWidth-1:0]                mht_x_o,
+    output logic signed [FeatureWidth-1:0]                mht_y_o
+);
+
+  localparam int unsigned GroupSize = NumObjects / SlotCycles;
+  localparam int unsigned HeldObjects = NumObjects - GroupSize;
+  localparam int unsigned ProductWidth = PtWidth + SineWidth;
+  localparam int unsigned TermWidth = ProductWidth - SineWidth;
+  localparam int unsigned HtSumWidth = PtWidth + $clog2(NumObjects);
+  localparam int unsigned MhtSumWidth = TermWidth + $clog2(NumObjects) + 1;
+  localparam int unsigned GroupHtWidth = PtWidth + $clog2(GroupSize);
+  localparam int unsigned GroupMhtWidth = TermWidth + $clog2(GroupSize) + 1;
+  localparam int unsigned GroupCountWidth = $clog2(GroupSize + 1);
+  // totals ready 6 cycles after the event
+  localparam int unsigned Latency = SlotCycles + 2;
+
+  localparam int signed FeatureMax = (1 <<< (FeatureWidth - 1)) - 1;
+  localparam int signed FeatureMin = -(1 <<< (FeatureWidth - 1));
+
+  typedef logic [PhiWidth-1:0] phi_t;
+  typedef logic [PtWidth-1:0] pt_t;
+  typedef logic [SineWidth-1:0] sine_t;
+  typedef logic [TermWidth-1:0] term_t;
+  typedef logic signed [MhtSumWidth-1:0] mht_sum_t;
+  typedef logic [HtSumWidth-1:0] ht_sum_t;
+  typedef logic [HtCountWidth-1:0] count_t;
+  typedef logic signed [GroupMhtWidth-1:0] group_mht_t;
+  typedef logic [GroupHtWidth-1:0] group_ht_t;
+  typedef logic [GroupCountWidth-1:0] group_count_t;
+
+  // quadrant in phi[11:10], table index in phi[9:2]
+  localparam int unsigned QuadrantLsb = PhiWidth - 2;
+  localparam int unsigned IndexLsb = QuadrantLsb - SineIndexWidth;
+
+  logic [Latency:1] valid_q;
+
+  pt_t [HeldObjects-1:0] hold_pt_q;
+  phi_t [HeldObjects-1:0] hold_phi_q;
+
+  pt_t [GroupSize-1:0] read_pt;
+  phi_t [GroupSize-1:0] read_phi;
+  logic [GroupSize-1:0] read_above;
+  logic [GroupSize-1:0][SineIndexWidth-1:0] sin_index;
+  logic [GroupSize-1:0][SineIndexWidth-1:0] cos_index;
+
+  pt_t [GroupSize-1:0] table_pt_q;
+  logic [GroupSize-1:0] table_above_q;
+  sine_t [GroupSize-1:0] table_sin_q;
+  sine_t [GroupSize-1:0] table_cos_q;
+  logic [GroupSize-1:0] table_sin_neg_q;
+  logic [GroupSize-1:0] table_cos_neg_q;
+
+  pt_t [GroupSize-1:0] term_pt_q;
+  logic [GroupSize-1:0] term_above_q;
+  term_t [GroupSize-1:0] term_x_q;
+  term_t [GroupSize-1:0] term_y_q;
+  logic [GroupSize-1:0] term_x_neg_q;
+  logic [GroupSize-1:0] term_y_neg_q;
+
+  group_ht_t group_ht_d;
+  group_ht_t group_ht_q;
+  group_count_t group_count_d;
+  group_count_t group_count_q;
+  group_mht_t group_x_d;
+  group_mht_t group_x_q;
+  group_mht_t group_y_d;
+  group_mht_t group_y_q;
+
+  logic accumulate;
+  logic accumulate_first;
+  ht_sum_t ht_q;
+  ht_sum_t ht_total;
+  count_t count_q;
+  count_t count_total;
+  mht_sum_t mht_x_q;
+  mht_sum_t mht_x_total;
+  mht_sum_t mht_y_q;
+  mht_sum_t mht_y_total;
+
+  // event position
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-1:1], valid_i};
+    end
+  end
+
+  // objects of groups 1 to 3, held for their read cycle
+  // datapath registers carry no reset, valid_q qualifies them
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      hold_pt_q  <= pt_i[NumObjects-1:GroupSize];
+      hold_phi_q <= phi_i[NumObjects-1:GroupSize];
+    end
+  end
+
+  // group select and table read
+  always_comb begin
+    for (int k = 0; k < GroupSize; k++) begin
+      read_pt[k]  = pt_i[k];
+      read_phi[k] = phi_i[k];
+      for (int group = 1; group < SlotCycles; group++) begin
+        if (valid_q[group]) begin
+          read_pt[k]  = hold_pt_q[(group-1)*GroupSize+k];
+          read_phi[k] = hold_phi_q[(group-1)*GroupSize+k];
+        end
+      end
+      read_above[k] = read_pt[k] > threshold_i;
+      sin_index[k]  = read_phi[k][IndexLsb+:SineIndexWidth];
+      cos_index[k]  = ~read_phi[k][IndexLsb+:SineIndexWidth];
+      if (read_phi[k][QuadrantLsb]) begin
+        sin_index[k] = ~read_phi[k][IndexLsb+:SineIndexWidth];
+        cos_index[k] = read_phi[k][IndexLsb+:SineIndexWidth];
+      end
+    end
+  end
+
+  // cosine is the sine a quarter turn on, so its sign flips in quadrants 1 and 2
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < GroupSize; k++) begin
+      table_pt_q[k]      <= read_above[k] ? read_pt[k] : '0;
+      table_above_q[k]   <= read_above[k];
+      table_sin_q[k]     <= table_i[sin_index[k]];
+      table_cos_q[k]     <= table_i[cos_index[k]];
+      table_sin_neg_q[k] <= read_phi[k][QuadrantLsb+1];
+      table_cos_neg_q[k] <= read_phi[k][QuadrantLsb+1] ^ read_phi[k][QuadrantLsb];
+    end
+  end
+
+  // products, truncated to the upper half
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < GroupSize; k++) begin
+      term_pt_q[k] <= table_pt_q[k];
+      term_above_q[k] <= table_above_q[k];
+      term_x_q[k]     <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(table_cos_q[k]))
+          >> SineWidth);
+      term_y_q[k]     <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(table_sin_q[k]))
+          >> SineWidth);
+      term_x_neg_q[k] <= table_cos_neg_q[k];
+      term_y_neg_q[k] <= table_sin_neg_q[k];
+    end
+  end
+
+  // group sums of the negated terms, so the totals are -SX and -SY directly
+  // a term is negated as its inverse plus one, the ones entering as carry-ins
+  always_comb begin
+    group_ht_d    = '0;
+    group_count_d = '0;
+    group_x_d     = '0;
+    group_y_d     = '0;
+    for (int k = 0; k < GroupSize; k++) begin
+      group_ht_d = group_ht_d + GroupHtWidth'(term_pt_q[k]);
+      group_count_d = group_count_d + GroupCountWidth'(term_above_q[k]);
+      group_x_d     = group_x_d + (GroupMhtWidth'(term_x_q[k]) ^ {GroupMhtWidth{!term_x_neg_q[k]}})
+          + GroupMhtWidth'(!term_x_neg_q[k]);
+      group_y_d     = group_y_d + (GroupMhtWidth'(term_y_q[k]) ^ {GroupMhtWidth{!term_y_neg_q[k]}})
+          + GroupMhtWidth'(!term_y_neg_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_ht_q    <= group_ht_d;
+    group_count_q <= group_count_d;
+    group_x_q     <= group_x_d;
+    group_y_q     <= group_y_d;
+  end
+
+  // groups 0 to 2 accumulate, group 3 joins in the output cycle
+  assign accumulate_first = valid_q[3];
+  assign accumulate = |valid_q[SlotCycles+1:3];
+
+  always_ff @(posedge clk_i) begin
+    if (accumulate) begin
+      ht_q    <= (accumulate_first ? '0 : ht_q) + HtSumWidth'(group_ht_q);
+      count_q <= (accumulate_first ? '0 : count_q) + HtCountWidth'(group_count_q);
+      mht_x_q <= (accumulate_first ? '0 : mht_x_q) + MhtSumWidth'(group_x_q);
+      mht_y_q <= (accumulate_first ? '0 : mht_y_q) + MhtSumWidth'(group_y_q);
+    end
+  end
+
+  assign ht_total = ht_q + HtSumWidth'(group_ht_q);
+  assign count_total = count_q + HtCountWidth'(group_count_q);
+  assign mht_x_total = mht_x_q + MhtSumWidth'(group_x_q);
+  assign mht_y_total = mht_y_q + MhtSumWidth'(group_y_q);
+
+  // saturation
+  assign done_o = valid_q[Latency];
+  assign count_o = count_total;
+  assign ht_o = ht_total > ht_sum_t'({PtWidth{1'b1}}) ? {PtWidth{1'b1}} : ht_total[PtWidth-1:0];
+
+  always_comb begin
+    mht_x_o = mht_x_total[FeatureWidth-1:0];
+    if (mht_x_total > mht_sum_t'(FeatureMax)) begin
+      mht_x_o = FeatureWidth'(FeatureMax);
+    end else if (mht_x_total < mht_sum_t'(FeatureMin)) begin
+      mht_x_o = FeatureWidth'(FeatureMin);
+    end
+    mht_y_o = mht_y_total[FeatureWidth-1:0];
+    if (mht_y_total > mht_sum_t'(FeatureMax)) begin
+      mht_y_o = FeatureWidth'(FeatureMax);
+    end else if (mht_y_total < mht_sum_t'(FeatureMin)) begin
+      mht_y_o = FeatureWidth'(FeatureMin);
+    end
+  end
+
+  // assertions
+  // the engine reads one group per cycle, so a new event needs the slot to itself
+  `NB_ASSERT_KNOWN(ValidKnown, valid_i)
+  `NB_ASSERT(EventSpacing, valid_i |-> !(|valid_q[SlotCycles-1:1]))
+  `NB_ASSERT(InputsKnown, valid_i |-> !$isunknown({pt_i, phi_i}))
+  `NB_ASSERT(ThresholdKnown, (valid_i || |valid_q[SlotCycles-1:1]) |-> !$isunknown(threshold_i))
+  `NB_ASSERT(ResultKnown, done_o |-> !$isunknown({ht_o, count_o, mht_x_o, mht_y_o}))
+  `NB_ASSERT(CountRange, done_o |-> count_o <= HtCountWidth'(NumObjects))
+  `NB_ASSERT_INIT(GroupsFill, GroupSize * SlotCycles == NumObjects)
+
+endmodule
