@@ -528,6 +528,20 @@ Address     Name               Access  Fields
 0x090+4l    ``LINK_ERRORS``    RO      15:0 flagged or dropped records, saturating
 0x100+4a    ``PRESCALE``       RW      23:0 prescale of algorithm a = 0..31
 0x400+4i    ``SINE``           RW      15:0 sine table entry i = 0..255
+0x800       ``MON_WINDOW``     RW      15:0 window length in orbits
+0x804       ``MON_SEQ``        RO      15:0 snapshot sequence number
+0x808       ``MON_EVENTS``     RO      31:0 live events in the snapshot
+0x80C       ``MON_ERRORS``     RO      31:0 errored live events in the snapshot
+0x900+4a    ``MON_RAW``        RO      31:0 raw accepts of algorithm a
+0x980+4a    ``MON_PASS``       RO      31:0 prescaled passes of algorithm a
+0xA00       ``SPY_CTRL``       mixed   0 ARM (W1S), 1 STOP (W1S),
+                                       2 STOP_ON_ERROR (RW, reset 1),
+                                       3 READ (W1S), 4 PLAY (W1S)
+0xA04       ``SPY_STATUS``     RO      0 capturing, 1 stopped, 2 reading,
+                                       3 playing, 25:16 entries captured
+0xA08       ``SPY_FIRST``      RO      8:0 ring index of the oldest entry
+0xA0C       ``SPY_START``      RW      8:0 first entry of a range, from the oldest
+0xA10       ``SPY_LEN``        RW      9:0 entries in a range, 1 to 512
 ==========  =================  ======  =====================================
 
 Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (16) and
@@ -582,9 +596,89 @@ Bit   Cause            Set when
 2     LINK_ERROR       any link status bit 0 to 4 became set
 3     EVENT_ERROR      an errored live event was read
 4     RESYNC           a restart (or the run start) took effect
+5     MON_SNAPSHOT     a monitor window ended and its snapshot is ready
+6     SPY_STOPPED      capture stopped and every captured decision is
+                       written
+7     SPY_DONE         a readout or a playback finished
 ====  ===============  ===============================================
 
 A cause that is set in the same cycle as its W1C clear stays set.
+
+Monitors
+--------
+
+The monitor counts, for each algorithm, raw accepts (``raw[a]``) and
+prescaled passes (``raw[a] and due[a]``, before the mask) of unerrored live
+events, and it counts live events and errored live events. Replayed events
+are not counted. Counters are 32 bits wide and saturate.
+
+Windows are ``MON_WINDOW`` orbits long and are counted at the read. A
+window starts at the run start, at every restart, and after every
+``MON_WINDOW`` orbit starts in the current window. An event belongs to the
+window in which it was read. When a window ends, its counts move to the
+snapshot registers, the counters restart from zero, ``MON_SEQ`` increments
+and ``MON_SNAPSHOT`` is set. The snapshot of a window is complete
+``L - 3`` cycles after its end, when the decision of its last event has
+been counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
+snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
+window starts. Software reads ``MON_SEQ`` before and after the snapshot
+registers to detect a snapshot taken in between.
+
+Spy
+---
+
+The spy keeps a ring of 512 captured events. An entry holds the event's
+payload as read, its crossing ID, cause bits and link error bits, and its
+decision (trigger word, accept, error, epoch and due vector) as produced
+before the output delay.
+
+Capture
+~~~~~~~
+
+Writing ``SPY_CTRL.ARM`` empties the ring and starts capture. While
+capturing, every live event read by the link receivers, errored or not, is
+placed at the next ring index. When the ring is full the oldest entry is
+overwritten and ``SPY_FIRST`` advances. Capture stops on ``SPY_CTRL.STOP``,
+or, when ``STOP_ON_ERROR`` is set, after the first errored event, which is
+the last entry captured. No event read after the stop is captured. When the
+decisions of the captured events have been written, ``SPY_STATUS.stopped``
+is set and ``SPY_STOPPED`` is raised. ``ARM`` while capturing restarts the
+capture with an empty ring.
+
+Readout
+~~~~~~~
+
+``SPY_CTRL.READ`` while stopped streams ``SPY_LEN`` entries, starting
+``SPY_START`` entries after the oldest, on the ``spy_t*`` port. Each entry
+is 18 beats of 64 bits with ``spy_tlast_o`` on the last beat. Beats 0 to 15
+are the payload (beat ``k`` is bits 64k+63:64k). Beat 16 holds the crossing
+ID in bits 11:0, the cause bits in 21:16 (framing, missing, misaligned,
+late, resync, model from bit 16 up), the link error bits in 27:24, the epoch
+in 39:32, accept in 40 and error in 41. Beat 17 holds the trigger word in
+bits 31:0 and the due vector in 63:32. A beat is transferred when
+``spy_tvalid_o`` and ``spy_tready_i`` are both high, and the stream waits
+while ``spy_tready_i`` is low. ``SPY_DONE`` is raised after the last beat.
+
+Playback
+~~~~~~~~
+
+``SPY_CTRL.PLAY`` while stopped and running replays ``SPY_LEN`` entries,
+starting ``SPY_START`` entries after the oldest, one per slot. The first
+entry is read in the second slot after the write, and slots inside the
+quiet window are skipped. While playback runs, live records are read and
+discarded as usual but produce no event. A replayed event carries the
+crossing ID of the slot that reads it, its captured payload, cause bits
+and link error bits, and the current epoch. Its decision uses the captured
+due vector, advances no prescale counter, is not captured and not counted
+by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
+at the same latency as a live event. ``SPY_DONE`` is raised when the last
+entry has been read. A replayed decision equals the original whenever the
+epoch is the same. While playback runs, a pending commit does not start.
+
+``READ`` or ``PLAY`` when not stopped, or while a readout or playback
+runs, and ``ARM`` while a readout or playback runs, are refused with
+``pslverr``. A range that runs past the entries captured wraps around the
+ring.
 
 Requests that meet
 ------------------
@@ -601,4 +695,6 @@ Resync while a record is in progress                 the record is flagged, its 
 Timing register write while enabled                  refused with ``pslverr``
 Prescale write while events are in flight            order free within 32 cycles
 Cause set and cleared in one cycle                   stays set
+Commit pending when playback starts                  the copy waits for the playback to end
+Window end in the cycle of a decision                the decision counts in its read window
 ==================================================  ======================================

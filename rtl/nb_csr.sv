@@ -75,7 +75,17 @@ module nb_csr
     input  logic                                                    pending_i,
     input  logic                                                    commit_done_i,
     input  logic                                                    commit_abort_i,
-    input  logic         [ AbortCountWidth-1:0]                     abort_count_i
+    input  logic         [ AbortCountWidth-1:0]                     abort_count_i,
+    // monitor and spy registers, answered in the access cycle
+    output logic                                                    ext_req_o,
+    output logic                                                    ext_write_o,
+    output logic         [    ApbAddrWidth-1:0]                     ext_addr_o,
+    output logic         [    ApbDataWidth-1:0]                     ext_wdata_o,
+    input  logic         [    ApbDataWidth-1:0]                     ext_rdata_i,
+    input  logic                                                    ext_err_i,
+    input  logic                                                    mon_snapshot_i,
+    input  logic                                                    spy_stopped_i,
+    input  logic                                                    spy_done_i
 );
 
   localparam int unsigned WordWidth = ApbDataWidth;
@@ -116,6 +126,7 @@ module nb_csr
   localparam logic [ApbAddrWidth-1:0] AddrLinkErrors = 12'h090;
   localparam logic [ApbAddrWidth-1:0] AddrPrescale = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrSine = 12'h400;
+  localparam logic [ApbAddrWidth-1:0] AddrExt = 12'h800;
 
   // field positions
   localparam int unsigned CtrlEnable = 0;
@@ -152,7 +163,8 @@ module nb_csr
     RegLinkStatus,
     RegLinkErrors,
     RegPrescale,
-    RegSine
+    RegSine,
+    RegExt
   } reg_e;
 
   // register state
@@ -244,6 +256,8 @@ module nb_csr
             reg_sel = RegPrescale;
           end else if ((apb_paddr_i >> 10) == (AddrSine >> 10)) begin
             reg_sel = RegSine;
+          end else if ((apb_paddr_i >> 11) == (AddrExt >> 11)) begin
+            reg_sel = RegExt;
           end
         end
       end
@@ -275,6 +289,8 @@ module nb_csr
       refused = 1'b1;
     end else if (reg_sel == RegModelData) begin
       refused = apb_pwrite_i ? ((apb_pstrb_i != '1) || shd_err_i) : shd_err_i;
+    end else if (reg_sel == RegExt) begin
+      refused = ext_err_i;
     end else if (apb_pwrite_i && timing_reg) begin
       refused = enable_q || value_refused;
     end
@@ -345,6 +361,7 @@ module nb_csr
       RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
       RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
       RegSine: rdata[SineWidth-1:0] = sine_rdata_i;
+      RegExt: rdata = ext_rdata_i;
       default: rdata = '0;
     endcase
   end
@@ -364,6 +381,9 @@ module nb_csr
     cause_set[IrqLinkError] = link_error_i;
     cause_set[IrqEventError] = event_error_i;
     cause_set[IrqResync] = restart_i;
+    cause_set[IrqMonSnapshot] = mon_snapshot_i;
+    cause_set[IrqSpyStopped] = spy_stopped_i;
+    cause_set[IrqSpyDone] = spy_done_i;
     cause_clear = (wr && (reg_sel == RegIntCause)) ? apb_pwdata_i[NumIrqCauses-1:0] : '0;
     int_cause_d = (int_cause_q & ~cause_clear) | cause_set;
     int_enable_d = (wr && (reg_sel == RegIntEnable)) ? apb_pwdata_i[NumIrqCauses-1:0]
@@ -457,6 +477,12 @@ module nb_csr
       end
     end
   end
+
+  // monitor and spy registers
+  assign ext_req_o = access && (reg_sel == RegExt);
+  assign ext_write_o = apb_pwrite_i;
+  assign ext_addr_o = apb_paddr_i;
+  assign ext_wdata_o = apb_pwdata_i;
 
   // outputs
   assign irq_o = irq_q;

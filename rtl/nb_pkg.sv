@@ -249,10 +249,13 @@ package nb_pkg;
     IrqCommitAbort = 1,
     IrqLinkError   = 2,
     IrqEventError  = 3,
-    IrqResync      = 4
+    IrqResync      = 4,
+    IrqMonSnapshot = 5,
+    IrqSpyStopped  = 6,
+    IrqSpyDone     = 7
   } irq_cause_e;
 
-  localparam int unsigned NumIrqCauses = 5;
+  localparam int unsigned NumIrqCauses = 8;
 
   function automatic tree_record_t tree_from_rows(row_data_t low, row_data_t high);
     return tree_record_t'({high, low});

@@ -130,7 +130,16 @@ module tb_csr
       .pending_i          (pending),
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
-      .abort_count_i      (abort_count)
+      .abort_count_i      (abort_count),
+      .ext_req_o          (),
+      .ext_write_o        (),
+      .ext_addr_o         (),
+      .ext_wdata_o        (),
+      .ext_rdata_i        ('0),
+      .ext_err_i          (1'b1),
+      .mon_snapshot_i     (1'b0),
+      .spy_stopped_i      (1'b0),
+      .spy_done_i         (1'b0)
   );
 
   nb_mdl #(
@@ -261,8 +270,8 @@ module tb_csr
     add('h030, KindRw, 32'h1, 0);
     add('h034, KindRw, 32'hFFFF_FFFF, 0);
     add('h038, KindRw, 32'hFFFF_FFFF, 0);
-    add('h040, KindW1c, 32'h1F, 0);
-    add('h044, KindRw, 32'h1F, 0);
+    add('h040, KindW1c, 32'hFF, 0);
+    add('h044, KindRw, 32'hFF, 0);
     add('h048, KindRo, 0, 0);
     add('h04C, KindRo, 0, 0);
     add('h050, KindRo, 0, 0);
