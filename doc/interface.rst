@@ -617,9 +617,10 @@ window starts at the run start, at every restart, and after every
 ``MON_WINDOW`` orbit starts in the current window. An event belongs to the
 window in which it was read. When a window ends, its counts move to the
 snapshot registers, the counters restart from zero, ``MON_SEQ`` increments
-and ``MON_SNAPSHOT`` is set. The snapshot of a window is complete
-``L - 3`` cycles after its end, when the decision of its last event has
-been counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
+and ``MON_SNAPSHOT`` is set. The snapshot registers, ``MON_SEQ`` and the
+cause change ``L - 1`` cycles after the read cycle of the next window's
+first slot, when the decision of the window's last event has been
+counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
 snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
 window starts. Software reads ``MON_SEQ`` before and after the snapshot
 registers to detect a snapshot taken in between.

@@ -1,0 +1,10 @@
+UNIT_TESTS += unit/mon:window_1
+UNIT_TESTS += unit/mon:window_2
+UNIT_TESTS += unit/mon:window_5
+UNIT_TESTS += unit/mon:boundary
+UNIT_TESTS += unit/mon:restart
+UNIT_TESTS += unit/mon:window_zero
+UNIT_TESTS += unit/mon:window_change
+UNIT_TESTS += unit/mon:saturation
+UNIT_TESTS += unit/mon:registers
+UNIT_TESTS += unit/mon:reset
