@@ -1,0 +1,717 @@
+typedef struct {
+  bit     pending;
+  bit     copying;
+  longint pending_from;
+  longint copy_end;
+  longint free_from;
+  int     aborts;
+  int     dones;
+} commit_state_t;
+
+class nb_env;
+  virtual nb_top_if bus;
+  int unsigned      num_trees;
+  int unsigned      num_rows;
+  nb_rng            rng;
+  nb_apb_driver     apb;
+  nb_link_driver    links[4];
+  nb_resync_driver  resync;
+  nb_link_ref       refs[4];
+  nb_dec_monitor    decisions;
+  nb_scoreboard     board;
+
+  longint           cycle;
+  int               errors;
+  int               max_errors;
+  bit               verbose;
+  int               checks;
+  longint           watchdog;
+
+  // reset
+  longint           reset_release;
+  bit               in_reset;
+  longint           ready_cycle;
+
+  // register mirror
+  int               orbit_len;
+  int               resync_delay;
+  int               out_delay;
+  bit [3:0]         link_en;
+  int               quiet_start;
+  int               quiet_len;
+  bit               enabled;
+  int               model_row;
+  int               model_word;
+  bit [4:0]         cause_seen;
+
+  // slots and crossings as the reader numbers them
+  bit               run_known;
+  bit               running;
+  longint           base;
+  longint           anchor_slot;
+  int               anchor_crossing;
+  longint           restart_slot;
+  int               crossing_history[longint];
+  bit               window_prev;
+
+  // commit, in an early and a late reading of the in-flight rule
+  commit_state_t    commit[2];
+  bit               model_valid;
+
+  // upstream
+  int               lead[4];
+  longint           lead_switch_slot[4];
+  int               lead_after[4];
+  longint           clean_from_slot;
+  int               errored_late;
+  bit [3:0]         send_links;
+  longint           first_slot;
+  longint           last_slot;
+  longint           next_plan_slot;
+  longint           upstream_restarts[$];
+  fault_e           faults[longint];
+  bit [1023:0]      crafted[longint];
+  int               pt_range;
+  int               tie_percent;
+  int               sent_events;
+
+  // statistics
+  int               events_read;
+  int               errored_read;
+  int               total_events;
+  int               total_errored;
+  int               cause_count[6];
+
+  function new(virtual nb_top_if bus, int unsigned num_trees);
+    longint unsigned seed;
+    this.bus = bus;
+    this.num_trees = num_trees;
+    num_rows = 2 * num_trees + 5;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng = new(seed);
+    apb = new(bus, rng);
+    foreach (links[l]) links[l] = new(bus, l, rng);
+    resync = new(bus);
+    foreach (refs[l]) refs[l] = new(this, l);
+    decisions = new(bus);
+    board = new(this);
+    watchdog = 2_000_000;
+    max_errors = 20;
+    verbose = $test$plusargs("verbose");
+    void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    pt_range = 4096;
+    tie_percent = 10;
+    bus.rst_n = 1'b0;
+    bus.lnk_tvalid = '0;
+    bus.ttc_resync = 1'b0;
+    bus.psel = 1'b0;
+    bus.penable = 1'b0;
+    bus.spy_tready = 1'b1;
+    in_reset = 1;
+    reset_release = -1;
+    clear_state();
+  endfunction
+
+  // failures
+  function void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors >= max_errors) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function void finish();
+    $display("checks %0d, decisions %0d, accepted %0d, trigger word bits %0d, errored %0d, errors %0d",
+             checks, board.decisions, board.accepted, board.word_bits, board.errored, errors);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "test failed");
+    end
+    if (board.decisions == 0 || checks == 0) begin
+      $display("TEST FAILED: nothing was checked");
+      $fatal(1, "test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  endfunction
+
+  // state cleared by a reset of the block
+  function void clear_state();
+    orbit_len = OrbitLenDefault;
+    resync_delay = ResyncDelayDefault;
+    out_delay = 0;
+    link_en = 4'hF;
+    quiet_start = 0;
+    quiet_len = 0;
+    enabled = 0;
+    model_row = 0;
+    model_word = 0;
+    cause_seen = 0;
+    run_known = 0;
+    running = 0;
+    restart_slot = -1;
+    crossing_history.delete();
+    window_prev = 0;
+    foreach (commit[v]) commit[v] = '{default: 0};
+    model_valid = 0;
+    foreach (refs[l]) refs[l].reset();
+    board.reset();
+    apb.reset();
+    resync.reset();
+    foreach (links[l]) links[l].reset();
+    faults.delete();
+    crafted.delete();
+    upstream_restarts.delete();
+    first_slot = 0;
+    last_slot = -1;
+    lead_switch_slot = '{-1, -1, -1, -1};
+    events_read = 0;
+    errored_read = 0;
+    clean_from_slot = -1;
+  endfunction
+
+  // clock loop: drive in the low half, sample just after
+  task run_clock();
+    cycle = 0;
+    forever begin
+      @(negedge bus.clk);
+      cycle++;
+      if (cycle > watchdog) begin
+        $display("TEST FAILED: watchdog at cycle %0d", cycle);
+        $fatal(1, "watchdog");
+      end
+      drive();
+      #1;
+      sample();
+    end
+  endtask
+
+  function void drive();
+    beat_t beats[4];
+    bit    rise;
+    if (reset_release == cycle) bus.rst_n = 1'b1;
+    if (in_reset && reset_release >= 0 && cycle == reset_release + 2) in_reset = 0;
+    plan();
+    if (in_reset) begin
+      bus.psel = 1'b0;
+      bus.penable = 1'b0;
+    end else apb.drive(cycle);
+    foreach (links[l]) beats[l] = links[l].drive(cycle);
+    rise = resync.drive(cycle);
+    if (in_reset) return;
+    if (rise) resync_event(cycle);
+    if (enabled) foreach (refs[l]) refs[l].observe(cycle, beats[l]);
+  endfunction
+
+  function void sample();
+    nb_apb_txn txn;
+    if (in_reset) begin
+      check(bus.lnk_tready == 4'h0, "tready high in reset");
+      check(bus.pready !== 1'b1, "pready high in reset");
+      check(bus.dec_valid !== 1'b1, "dec_valid_o high in reset");
+      check(bus.irq !== 1'b1, "irq_o high in reset");
+      return;
+    end
+    if (bus.lnk_tready !== 4'hF) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    txn = apb.sample(cycle);
+    if (txn != null) apb_done(txn);
+    if (apb.waits > 4) fail("APB transfer without pready");
+    if (run_known) slot_step();
+    commit_step();
+    board.step(cycle, decisions.sample(), out_delay);
+  endfunction
+
+  // reset
+  // asserted in the middle of a cycle, released so that the block leaves reset in a chosen phase
+  task apply_reset(int low_cycles, int release_phase, nb_apb_txn first);
+    wait_cycles(1);
+    #2;
+    bus.rst_n = 1'b0;
+    in_reset = 1;
+    reset_release = -1;
+    clear_state();
+    nbm_init(0, num_trees);
+    if (first != null) apb.push(first);
+    wait_cycles(low_cycles);
+    while ((cycle + 1) % 4 != release_phase) wait_cycles(1);
+    reset_release = cycle + 1;
+    ready_cycle = reset_release + 2;
+    // a well-formed record straddles the end of reset, it must be taken and discarded
+    for (int l = 0; l < 4; l++)
+      for (int b = 0; b < 4; b++) begin
+        beat_t beat;
+        beat.valid = 1;
+        beat.data = {rng.word(), rng.word()};
+        beat.beat = 2'(b);
+        beat.crossing = 12'd5;
+        beat.last = b == 3;
+        void'(links[l].place(ready_cycle - 1 + b, beat));
+      end
+    wait (cycle >= ready_cycle);
+  endtask
+
+  // apb
+  function bit row_exists(int row);
+    return row < 2 * num_trees || (row >= RowBias && row <= RowLast);
+  endfunction
+
+  function bit timing_register(bit [11:0] addr);
+    return addr inside {RegOrbitLen, RegResyncDelay, RegOutDelay, RegLinkEn, RegQuietStart,
+                        RegQuietLen};
+  endfunction
+
+  function bit mapped(bit [11:0] addr);
+    if (addr[1:0] != 0) return 0;
+    if (addr <= RegVeto || addr inside {RegIntCause, RegIntEnable}) return 1;
+    if (addr >= RegEpoch && addr <= RegModelData) return 1;
+    if (addr >= RegLinkStatus && addr < RegLinkErrors + 16) return 1;
+    if (addr >= RegPrescale && addr < RegPrescale + 128) return 1;
+    if (addr >= RegSine && addr < RegSine + 1024) return 1;
+    return 0;
+  endfunction
+
+  function bit expect_refusal(nb_apb_txn txn);
+    bit busy_commit;
+    busy_commit = commit[0].pending || commit[0].copying;
+    if (!mapped(txn.addr)) return 1;
+    if (txn.addr == RegModelData) begin
+      if (!row_exists(model_row)) return 1;
+      if (txn.write && (txn.strb != 4'hF || busy_commit)) return 1;
+      if (!txn.write && commit[0].copying) return 1;
+    end
+    if (txn.write && timing_register(txn.addr) && enabled) return 1;
+    if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
+                                                 txn.data[12:0] > OrbitLenMax)) return 1;
+    if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
+    return 0;
+  endfunction
+
+  function void apb_done(nb_apb_txn txn);
+    bit refuse;
+    if (txn.addr == RegModelData && commit[0].pending != commit[1].pending)
+      fail("commit pending state depends on the in-flight reading, adjust the test");
+    refuse = expect_refusal(txn);
+    check(txn.waits == (!txn.write && txn.addr == RegModelData ? 1 : 0),
+          $sformatf("%s 0x%03h took %0d wait states", txn.write ? "write" : "read", txn.addr,
+                    txn.waits));
+    if (!txn.write && txn.err) check(txn.rdata == 0, $sformatf("refused read of 0x%03h gave 0x%08h",
+                                                               txn.addr, txn.rdata));
+    check(txn.err == refuse, $sformatf("%s 0x%03h data 0x%08h strb %h: pslverr %0d, expected %0d",
+                                       txn.write ? "write" : "read", txn.addr, txn.data, txn.strb,
+                                       txn.err, refuse));
+    if (txn.err || refuse) return;
+    if (txn.addr == RegModelData) begin
+      model_word++;
+      if (model_word == 16) begin
+        model_word = 0;
+        model_row++;
+      end
+    end
+    if (!txn.write) return;
+    nbm_reg_write(int'(txn.addr), int'(txn.data));
+    case (txn.addr)
+      RegOrbitLen: orbit_len = txn.data[12:0];
+      RegResyncDelay: resync_delay = txn.data[7:0];
+      RegOutDelay: out_delay = txn.data[5:0];
+      RegLinkEn: link_en = txn.data[3:0];
+      RegQuietStart: quiet_start = txn.data[11:0];
+      RegQuietLen: quiet_len = txn.data[12:0];
+      RegModelAddr: begin
+        model_word = txn.data[3:0];
+        model_row = txn.data[12:4];
+      end
+      RegIntCause: cause_seen &= ~txn.data[4:0];
+      RegCtrl: begin
+        if (txn.data[0] && !enabled) begin
+          enabled = 1;
+          foreach (refs[l]) refs[l].unlock();
+        end else if (!txn.data[0] && enabled) begin
+          enabled = 0;
+          running = 0;
+          run_known = 0;
+          restart_slot = -1;
+          foreach (refs[l]) refs[l].unlock();
+        end
+        if (txn.data[1]) resync_event(txn.done_cycle);
+        if (txn.data[2])
+          foreach (commit[v])
+            if (!commit[v].pending && !commit[v].copying) begin
+              commit[v].pending = 1;
+              commit[v].pending_from = txn.done_cycle + 1;
+            end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    nb_apb_txn txn = new();
+    txn.write = 1;
+    txn.addr = addr;
+    txn.data = data;
+    txn.strb = strb;
+    apb.push(txn);
+    wait (txn.done);
+  endtask
+
+  // queue a write and return at once
+  function void post(bit [11:0] addr, bit [31:0] data);
+    nb_apb_txn txn = new();
+    txn.write = 1;
+    txn.addr = addr;
+    txn.data = data;
+    txn.strb = 4'hF;
+    apb.push(txn);
+  endfunction
+
+  task read(bit [11:0] addr, output bit [31:0] data);
+    nb_apb_txn txn = new();
+    txn.write = 0;
+    txn.addr = addr;
+    apb.push(txn);
+    wait (txn.done);
+    data = txn.rdata;
+  endtask
+
+  task read_check(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
+    bit [31:0] data;
+    read(addr, data);
+    check((data & mask) == (expected & mask),
+          $sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h (mask 0x%08h)", what, data, addr,
+                    expected, mask));
+  endtask
+
+  task wait_cycles(int count);
+    longint target = cycle + count;
+    wait (cycle >= target);
+  endtask
+
+  task wait_apb_idle();
+    while (apb.busy()) wait_cycles(1);
+  endtask
+
+  // slots and crossings
+  function int crossing_at(longint slot);
+    if (crossing_history.exists(slot)) return crossing_history[slot];
+    if (restart_slot >= 0 && slot >= restart_slot) return int'((slot - restart_slot) % orbit_len);
+    return int'((anchor_crossing + slot - anchor_slot) % orbit_len);
+  endfunction
+
+  function longint read_slot_after(longint at);
+    if (at <= base) return 0;
+    return (at - base + 3) / 4;
+  endfunction
+
+  function bit window_open(longint slot);
+    int x;
+    int stop;
+    if (quiet_len == 0) return 0;
+    x = crossing_at(slot);
+    stop = quiet_start + quiet_len;
+    if (stop > orbit_len) stop = orbit_len;
+    return x >= quiet_start && x < stop;
+  endfunction
+
+  function int window_left(longint at);
+    longint slot;
+    int phase;
+    int stop;
+    slot = (at - base) / 4;
+    phase = int'((at - base) % 4);
+    stop = quiet_start + quiet_len;
+    if (stop > orbit_len) stop = orbit_len;
+    return 4 * (stop - crossing_at(slot)) - phase;
+  endfunction
+
+  function void resync_event(longint at);
+    int delay;
+    delay = resync_delay < ResyncDelayMin ? ResyncDelayMin : resync_delay;
+    foreach (refs[l]) refs[l].resync_seen();
+    if (!enabled) return;
+    if (!run_known) begin
+      run_known = 1;
+      base = at + delay;
+      anchor_slot = 0;
+      anchor_crossing = 0;
+      restart_slot = -1;
+      crossing_history.delete();
+      window_prev = 0;
+      next_plan_slot = 0;
+      return;
+    end
+    if (!running) return;
+    restart_slot = read_slot_after(at + delay);
+  endfunction
+
+  // commit engine, both readings
+  function void commit_step();
+    longint slot;
+    bit     open;
+    for (int v = 0; v < 2; v++) begin
+      if (commit[v].copying && cycle == commit[v].copy_end) begin
+        commit[v].copying = 0;
+        commit[v].pending = 0;
+        commit[v].dones++;
+        if (v == 0) begin
+          nbm_commit();
+          model_valid = 1;
+          cause_seen[IrqCommitDone] = 1;
+          $display("cycle %0d: commit copy finished", cycle);
+        end
+      end
+      if (!running || cycle < base) continue;
+      slot = (cycle - base) / 4;
+      open = window_open(slot);
+      if (commit[v].pending && !commit[v].copying && cycle >= commit[v].pending_from && open &&
+          restart_slot < 0 && cycle >= commit[v].free_from && window_left(cycle) >= int'(num_rows))
+      begin
+        commit[v].copying = 1;
+        commit[v].copy_end = cycle + num_rows - 1;
+        if (v == 0) $display("cycle %0d: commit copy starts", cycle);
+      end
+    end
+  endfunction
+
+  function void agree(string where);
+    if (commit[0].pending != commit[1].pending || commit[0].copying != commit[1].copying ||
+        commit[0].aborts != commit[1].aborts || commit[0].dones != commit[1].dones)
+      fail($sformatf("commit outcome at %s depends on the in-flight reading, adjust the test",
+                     where));
+  endfunction
+
+  // phase 0 of every slot: restart, window, read
+  function void slot_step();
+    longint slot;
+    bit     open;
+    if (cycle < base || (cycle - base) % 4 != 0) return;
+    running = 1;
+    slot = (cycle - base) / 4;
+    if (restart_slot == slot) begin
+      anchor_slot = slot;
+      anchor_crossing = 0;
+      restart_slot = -1;
+    end else if (slot == 0) cause_seen[IrqResync] = 1;
+    if (anchor_slot == slot) cause_seen[IrqResync] = 1;
+    crossing_history[slot] = crossing_at(slot);
+    if (crossing_history.exists(slot - 64)) crossing_history.delete(slot - 64);
+    open = window_open(slot);
+    if (window_prev && !open) begin
+      foreach (commit[v]) if (commit[v].pending && !commit[v].copying) commit[v].aborts++;
+      if (commit[0].pending && !commit[0].copying) begin
+        cause_seen[IrqCommitAbort] = 1;
+        $display("cycle %0d: window closed with the commit pending", cycle);
+      end
+      agree("window close");
+    end
+    window_prev = open;
+    read_event(slot, open);
+  endfunction
+
+  function void read_event(longint slot, bit open);
+    entry_t      entries[4];
+    bit          delivered;
+    bit [5:0]    cause;
+    bit [1023:0] payload;
+    bit [31:0]   word;
+    bit          accept;
+    bit          error;
+    int          epoch;
+    bit [71:0]   scores;
+    bit [31:0]   due;
+    expect_t     item;
+    delivered = 0;
+    cause = 0;
+    payload = 0;
+    item.last_beat = -1;
+    for (int l = 0; l < 4; l++) begin
+      entries[l] = refs[l].take(slot);
+      if (!link_en[l]) continue;
+      if (entries[l].valid) begin
+        delivered = 1;
+        cause |= entries[l].cause;
+        payload[256*l+:256] = entries[l].data;
+        if (entries[l].end_cycle > item.last_beat) item.last_beat = entries[l].end_cycle;
+      end else cause[CauseMissing] = 1;
+    end
+    if (open && !delivered) return;
+    agree("event read");
+    if (!model_valid || commit[0].copying) cause[CauseModel] = 1;
+    nbm_event(payload, int'(cause), 0, 32'h0, word, accept, error, epoch, scores, due);
+    events_read++;
+    total_events++;
+    if (cause != 0) errored_read++;
+    if (cause != 0) total_errored++;
+    if (cause != 0 && verbose)
+      $display("cycle %0d: slot %0d crossing %0d errored, cause %06b, links %06b %06b %06b %06b",
+               cycle, slot, crossing_at(slot), cause, entries[0].cause, entries[1].cause,
+               entries[2].cause, entries[3].cause);
+    if (cause != 0 && clean_from_slot >= 0 && slot >= clean_from_slot) errored_late++;
+    for (int c = 0; c < 6; c++) if (cause[c]) cause_count[c]++;
+    if (cause != 0) cause_seen[IrqEventError] = 1;
+    if (error != (cause != 0))
+      fail($sformatf("model error bit %0d for cause 0x%02h", error, cause));
+    item.slot = slot;
+    item.read_cycle = cycle;
+    item.due = cycle - 2 + LatencySpec + out_delay;
+    item.crossing = 12'(crossing_at(slot));
+    item.word = word;
+    item.accept = accept;
+    item.error = error;
+    item.epoch = 8'(epoch);
+    item.score = scores;
+    item.check_score = cause == 0;
+    board.push(item);
+    foreach (commit[v]) commit[v].free_from = cycle - 2 + LatencySpec + (v ? out_delay + 4 : 0);
+  endfunction
+
+  // upstream: each slot is planned 7 slots ahead of its read
+  function void plan();
+    if (!run_known) return;
+    while (base + 4 * next_plan_slot - 28 <= cycle) begin
+      plan_slot(next_plan_slot);
+      next_plan_slot++;
+    end
+  endfunction
+
+  function int upstream_crossing(longint slot);
+    longint start;
+    start = 0;
+    foreach (upstream_restarts[i]) if (upstream_restarts[i] <= slot) start = upstream_restarts[i];
+    return int'((slot - start) % orbit_len);
+  endfunction
+
+  function bit upstream_quiet(int x);
+    int stop;
+    if (quiet_len == 0) return 0;
+    stop = quiet_start + quiet_len;
+    if (stop > orbit_len) stop = orbit_len;
+    return x >= quiet_start && x < stop;
+  endfunction
+
+  function bit [63:0] random_object();
+    bit [63:0] object;
+    object = {rng.word(), rng.word()};
+    if (rng.chance(tie_percent)) object[15:0] = 16'(100 * rng.below(4));
+    else object[15:0] = 16'(rng.below(pt_range));
+    return object;
+  endfunction
+
+  function void plan_slot(longint slot);
+    int          x;
+    bit [1023:0] payload;
+    x = upstream_crossing(slot);
+    if (slot < first_slot || slot > last_slot || upstream_quiet(x)) return;
+    if (crafted.exists(slot)) payload = crafted[slot];
+    else for (int i = 0; i < 16; i++) payload[64*i+:64] = random_object();
+    sent_events++;
+    for (int l = 0; l < 4; l++) begin
+      fault_e fault;
+      longint start;
+      if (!send_links[l]) continue;
+      fault = faults.exists(4 * slot + l) ? faults[4*slot+l] : FaultNone;
+      if (fault == FaultAbsent) continue;
+      start = base + 4 * slot - 5 - 4 * lead[l];
+      if (lead_switch_slot[l] >= 0 && slot >= lead_switch_slot[l])
+        start = base + 4 * slot - 5 - 4 * lead_after[l];
+      if (start <= cycle) fail($sformatf("slot %0d planned too late for link %0d", slot, l));
+      if (fault == FaultLate) start += 4;
+      for (int b = 0; b < 4; b++) begin
+        beat_t beat;
+        beat.valid = 1;
+        beat.data = payload[256*l+64*b+:64];
+        beat.beat = 2'(b);
+        beat.crossing = 12'(x);
+        beat.last = b == 3;
+        if (fault == FaultMisalign) beat.crossing = 12'((x + orbit_len / 2) % orbit_len);
+        if (fault == FaultSkipBeat && b == 2) continue;
+        if (fault == FaultNoLast && b == 3) continue;
+        if (fault == FaultBeatOrder && b == 2) beat.beat = 1;
+        if (fault == FaultBeatId && b == 1) beat.crossing = 12'((x + 1) % orbit_len);
+        if (!links[l].place(start + b, beat))
+          fail($sformatf("test plan puts two beats on link %0d at cycle %0d", l, start + b));
+      end
+    end
+  endfunction
+
+  // register setup and model load
+  task load_sine();
+    for (int i = 0; i < SineEntries; i++)
+      post(RegSine + 12'(4 * i), 32'($rtoi($floor(65535.0 * $sin(2.0 * 3.141592653589793 *
+                                                                  (4.0 * i + 2.0) / 4096.0) + 0.5))));
+    wait_apb_idle();
+  endtask
+
+  task load_model(nb_ensemble model);
+    int last_row;
+    last_row = -2;
+    foreach (model.rows[i]) begin
+      if (model.rows[i] != last_row + 1) post(RegModelAddr, 32'(model.rows[i] << 4));
+      for (int w = 0; w < 16; w++) post(RegModelData, model.data[i][32*w+:32]);
+      last_row = model.rows[i];
+    end
+    wait_apb_idle();
+  endtask
+
+  // enable, request a commit and start the run with a pin resync
+  task start_run(int resync_phase, bit request_commit);
+    bit [31:0] status;
+    write(RegCtrl, CtrlEnable);
+    if (request_commit) write(RegCtrl, CtrlEnable | CtrlCommit);
+    wait_cycles(4);
+    while ((cycle + 1) % 4 != resync_phase) wait_cycles(1);
+    resync.pulses.push_back(cycle + 1);
+    while (!run_known) wait_cycles(1);
+    wait (cycle >= base);
+  endtask
+
+  // stop right after the read of the last planned slot
+  task stop_run();
+    wait (cycle >= base + 4 * last_slot);
+    post(RegCtrl, 0);
+    wait_apb_idle();
+    check(cycle < base + 4 * (last_slot + 1), "disable did not land before the next read");
+  endtask
+
+  task drain();
+    while (board.expected.size() != 0) wait_cycles(1);
+    wait_cycles(80);
+  endtask
+
+  task check_status();
+    bit [31:0] expected;
+    expected = 32'(running) | 32'(commit[0].pending) << 1 | 32'(commit[0].copying) << 2 |
+        32'(model_valid) << 3 | 32'(restart_slot >= 0) << 4 | 32'(commit[0].dones % 256) << 8;
+    read_check(RegStatus, expected, 32'hFF1F, "STATUS");
+  endtask
+
+  // every cause against the testbench's own record, and the interrupt level with all enabled
+  task check_causes();
+    bit [31:0] value;
+    read(RegIntCause, value);
+    check(value[4:0] == cause_seen, $sformatf("INT_CAUSE 0x%02h, expected 0x%02h", value[4:0],
+                                              cause_seen));
+    check(bus.irq === (cause_seen != 0), $sformatf("irq_o %b with causes 0x%02h", bus.irq,
+                                                   cause_seen));
+  endtask
+
+  // a refused access, checked against the refusal rules by apb_done
+  task refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    nb_apb_txn txn = new();
+    txn.write = write;
+    txn.addr = addr;
+    txn.data = data;
+    txn.strb = strb;
+    check(expect_refusal(txn), $sformatf("access to 0x%03h is not a refusal case", addr));
+    apb.push(txn);
+    wait (txn.done);
+  endtask
+endclass

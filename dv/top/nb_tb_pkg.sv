@@ -1,0 +1,11 @@
+package nb_tb_pkg;
+  import nb_pkg::*;
+  import nb_model_pkg::*;
+
+  `include "nb_tb_base.svh"
+  `include "nb_tb_drivers.svh"
+  `include "nb_tb_ref.svh"
+  `include "nb_tb_env.svh"
+  `include "nb_tb_models.svh"
+  `include "nb_tb_tests.svh"
+endpackage

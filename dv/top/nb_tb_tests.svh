@@ -1,0 +1,459 @@
+localparam string TestsFile = `__FILE__;
+
+class nb_tests;
+  nb_env           env;
+  nb_model_builder builder;
+  string           cases;
+
+  function new(nb_env env);
+    string here;
+    this.env = env;
+    builder = new(env.rng, env.num_trees);
+    here = TestsFile;
+    // the include path gives this file's full name, the cases sit beside the top folder
+    cases = {here.substr(0, here.len() - 1 - 20), "/tests/cases"};
+    void'($value$plusargs("cases=%s", cases));
+  endfunction
+
+  function nb_ensemble case_model(string name);
+    nb_ensemble model = new();
+    string path = {cases, "/", name};
+    if (!model.load(path)) begin
+      $display("TEST FAILED: cannot read ensemble %s", path);
+      $fatal(1, "missing case file");
+    end
+    if (model.rows.size() != int'(env.num_rows)) begin
+      $display("TEST FAILED: %s has %0d rows, the build needs %0d", path, model.rows.size(),
+               env.num_rows);
+      $fatal(1, "case file size");
+    end
+    return model;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "uc1": uc1();
+      "directed": directed();
+      "uc2": uc2();
+      "uc3": uc3();
+      "uc3_random": uc3_random();
+      default: begin
+        $display("TEST FAILED: unknown test %s", name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endtask
+
+  // reset with an ID read in the first cycle out of reset
+  task reset_block(int release_phase);
+    nb_apb_txn first = new();
+    first.write = 0;
+    first.addr = RegId;
+    env.apply_reset(6, release_phase, first);
+    wait (first.done);
+    env.check(first.start_cycle == env.ready_cycle,
+              $sformatf("first access started in cycle %0d, reset ended before cycle %0d",
+                        first.start_cycle, env.ready_cycle));
+    env.check(first.rdata == 32'h4E42_0100, $sformatf("ID 0x%08h after reset", first.rdata));
+    env.read_check(RegConfig, 32'(env.num_trees) | (4 << 9) | (4 << 12), 32'h7FFF, "CONFIG");
+    env.read_check(RegOrbitLen, OrbitLenDefault, 32'hFFFFFFFF, "ORBIT_LEN reset value");
+    env.read_check(RegResyncDelay, ResyncDelayDefault, 32'hFFFFFFFF, "RESYNC_DELAY reset value");
+    env.read_check(RegLinkEn, 32'hF, 32'hFFFFFFFF, "LINK_EN reset value");
+    env.read_check(RegStatus, 0, 32'hFFFFFFFF, "STATUS after reset");
+  endtask
+
+  task timing(int orbit_len, int quiet_start, int quiet_len, int out_delay, bit [3:0] link_en);
+    env.write(RegOrbitLen, orbit_len);
+    env.write(RegResyncDelay, ResyncDelayDefault);
+    env.write(RegOutDelay, out_delay);
+    env.write(RegLinkEn, link_en);
+    env.write(RegQuietStart, quiet_start);
+    env.write(RegQuietLen, quiet_len);
+  endtask
+
+  task decision_setup(bit random_prescales);
+    bit [31:0] mask;
+    bit [31:0] veto;
+    env.write(RegHtThreshold, 16'(env.rng.below(3000)));
+    env.write(RegDefaultWord, env.rng.word());
+    env.write(RegDefaultAccept, env.rng.below(2));
+    mask = env.rng.word() & env.rng.word() & env.rng.word();
+    veto = env.rng.word() & env.rng.word() & env.rng.word() & ~mask;
+    env.write(RegMask, mask);
+    env.write(RegVeto, veto);
+    for (int a = 0; a < 32; a++) begin
+      int prescale;
+      prescale = 1;
+      if (random_prescales)
+        case (env.rng.below(8))
+          0: prescale = 0;
+          1: prescale = 2;
+          2: prescale = 3;
+          3: prescale = 7;
+          4: prescale = 1 + env.rng.below(20);
+          default: prescale = 1;
+        endcase
+      env.post(RegPrescale + 12'(4 * a), prescale);
+    end
+    env.wait_apb_idle();
+    env.write(RegIntEnable, 32'h1F);
+  endtask
+
+  function void print_summary();
+    $display("events read %0d, errored %0d, causes framing %0d missing %0d late %0d misaligned %0d resync %0d model %0d",
+             env.total_events, env.total_errored, env.cause_count[0], env.cause_count[1],
+             env.cause_count[2], env.cause_count[3], env.cause_count[4], env.cause_count[5]);
+  endfunction
+
+  // a single bin at L is required
+  task check_latency();
+    int bin_count;
+    int latency;
+    env.board.print_histogram();
+    bin_count = env.board.histogram.num();
+    env.check(bin_count == 1, $sformatf("latency histogram has %0d bins", bin_count));
+    if (bin_count != 0) begin
+      void'(env.board.histogram.first(latency));
+      $display("measured L = %0d cycles (limit %0d)", latency, LatencyLimit);
+      env.check(latency <= LatencyLimit, $sformatf("L = %0d above %0d", latency, LatencyLimit));
+      env.check(latency == LatencySpec, $sformatf("L = %0d, specified %0d", latency, LatencySpec));
+    end
+  endtask
+
+  task counters_check();
+    env.check_causes();
+    env.read_check(RegEventCount, env.events_read, 32'hFFFFFFFF, "EVENT_COUNT");
+    env.read_check(RegErrorCount, env.errored_read, 32'hFFFFFFFF, "ERROR_COUNT");
+    env.read_check(RegAbortCount, env.commit[0].aborts, 32'hFFFF, "ABORT_COUNT");
+    env.read_check(RegEpoch, env.commit[0].dones % 256, 32'hFF, "EPOCH");
+  endtask
+
+  // use case 1: 20,000 random events at full rate
+  task uc1();
+    int orbits = 5;
+    void'($value$plusargs("orbits=%d", orbits));
+    reset_block(0);
+    timing(4080, 0, 80, 0, 4'hF);
+    env.load_sine();
+    decision_setup(1);
+    env.load_model(case_model("ens_rand_1.hex"));
+    env.lead = '{0, 1, 0, 2};
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = orbits * 4080 - 1;
+    env.start_run(0, 1);
+    wait (env.cycle >= env.base + 4 * env.last_slot);
+    env.drain();
+    print_summary();
+    env.check(env.sent_events == orbits * 4000, $sformatf("%0d events sent", env.sent_events));
+    env.check(env.errored_read == 0, "errored events in a clean run");
+    check_latency();
+    counters_check();
+    env.check_status();
+    env.read_check(RegIntCause, 32'h1, 32'h3, "INT_CAUSE commit causes");
+  endtask
+
+  // hand-made events around the feature corners
+  function void crafted_events(ref bit [1023:0] events[$], input int ht_threshold);
+    bit [1023:0] payload;
+    int          phis[8] = '{1023, 1024, 2047, 2048, 3071, 3072, 4095, 0};
+    // all pT equal
+    payload = 0;
+    for (int i = 0; i < 16; i++) payload[64*i+:64] = {env.rng.word(), env.rng.word()};
+    for (int i = 0; i < 16; i++) payload[64*i+:16] = 500;
+    events.push_back(payload);
+    // pairs of equal pT across links
+    for (int i = 0; i < 16; i++) payload[64*i+:16] = 16'(300 + 200 * (i % 4));
+    events.push_back(payload);
+    // delta-phi of exactly -2048, 2047 and 0 among the top four
+    payload = 0;
+    for (int i = 0; i < 16; i++) payload[64*i+:48] = {env.rng.word(), 16'(env.rng.below(50))};
+    payload[64*3+:40] = {12'd2148, 12'd100, 16'd4000};
+    payload[64*6+:40] = {12'd100, 12'hF00, 16'd3000};
+    payload[64*9+:40] = {12'd101, 12'd0, 16'd2000};
+    payload[64*12+:40] = {12'd2148, 12'h100, 16'd1000};
+    events.push_back(payload);
+    // saturating sums: full pT at phi 0, extreme eta
+    payload = 0;
+    for (int i = 0; i < 16; i++) payload[64*i+:40] = {12'd0, i % 2 ? 12'h800 : 12'h7FF, 16'hFFFF};
+    events.push_back(payload);
+    // phi on quadrant edges, pT on the HT threshold
+    payload = 0;
+    for (int i = 0; i < 16; i++)
+      payload[64*i+:44] = {4'(i), 12'(phis[i%8]), 12'(env.rng.word()),
+                           16'(ht_threshold - 1 + i % 3)};
+    events.push_back(payload);
+    // missing HT in the negative quadrants
+    for (int i = 0; i < 16; i++)
+      payload[64*i+:40] = {12'(3072 + 64 * i), 12'(env.rng.word()), 16'(40000 + 1000 * i)};
+    events.push_back(payload);
+    // nothing
+    events.push_back('0);
+    payload = 0;
+    for (int i = 0; i < 16; i++) payload[64*i+:64] = env.random_object();
+    events.push_back(payload);
+  endfunction
+
+  task refusals_disabled();
+    bit [31:0] value;
+    env.refused(0, 12'h03C, 0);
+    env.refused(1, 12'h03C, 32'hFFFF_FFFF);
+    env.refused(0, 12'h0A0, 0);
+    env.refused(1, RegOrbitLen, 15);
+    env.refused(1, RegOrbitLen, 4097);
+    env.refused(1, RegQuietLen, env.orbit_len + 1);
+    env.write(RegModelAddr, 300 << 4);
+    env.refused(1, RegModelData, 32'h1234_5678);
+    env.refused(0, RegModelData, 0);
+    env.write(RegModelAddr, (2 * env.num_trees - 1) << 4 | 15);
+    env.refused(1, RegModelData, 32'h1234_5678, 4'h7);
+    env.read(RegModelAddr, value);
+    env.check(value[12:0] == 13'((2 * env.num_trees - 1) << 4 | 15),
+              $sformatf("MODEL_ADDR 0x%0h after refused accesses", value));
+  endtask
+
+  task directed_run(int phase, int model_kind, int out_delay, bit [3:0] link_en, int lead[4],
+                    bit last);
+    bit [1023:0] events[$];
+    bit [1023:0] features[$];
+    int          ht_threshold;
+    nb_ensemble  model;
+    longint      first;
+    reset_block(phase);
+    if (phase == 0) refusals_disabled();
+    timing(512, 0, 80, out_delay, link_en);
+    env.load_sine();
+    decision_setup(1);
+    ht_threshold = 777;
+    env.write(RegHtThreshold, ht_threshold);
+    crafted_events(events, ht_threshold);
+    foreach (events[e]) begin
+      bit [1023:0] vector;
+      nbm_features(events[e], vector);
+      features.push_back(vector);
+    end
+    case (model_kind)
+      0: model = builder.probe(features);
+      1: model = builder.saturation();
+      default: model = case_model("ens_rand_2.hex");
+    endcase
+    env.load_model(model);
+    env.lead = lead;
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = 80 + 400;
+    first = 80;
+    // crafted events on even slots, cycling through the list
+    for (longint slot = first; slot <= env.last_slot; slot += 2)
+      env.crafted[slot] = events[(slot / 2) % events.size()];
+    // the resync sits at a fixed clock phase, the reset release moves
+    env.start_run(1, 1);
+    env.refused(1, RegOutDelay, 3);
+    env.refused(1, RegQuietLen, 10);
+    wait (env.cycle >= env.base + 4 * 200);
+    env.check_status();
+    wait (env.cycle >= env.base + 4 * 300);
+    if (last) begin
+      env.stop_run();
+      env.drain();
+    end
+    $display("sub-run with reset phase %0d: %0d decisions so far", phase, env.board.decisions);
+  endtask
+
+  task directed();
+    int leads[4][4] = '{'{0, 0, 0, 0}, '{1, 0, 3, 2}, '{0, 2, 0, 1}, '{3, 3, 0, 3}};
+    directed_run(0, 0, 0, 4'hF, leads[0], 0);
+    directed_run(1, 1, 63, 4'hF, leads[1], 0);
+    directed_run(2, 2, 63, 4'hB, leads[2], 0);
+    directed_run(3, 0, 0, 4'hF, leads[3], 1);
+    print_summary();
+    check_latency();
+    counters_check();
+  endtask
+
+  // use case 2: a new model about every 2,000 events, with short windows
+  task uc2();
+    string  names[6] = '{"ens_rand_2.hex", "ens_rand_3.hex", "ens_rand_4.hex", "ens_rand_5.hex",
+                         "ens_rand_6.hex", "ens_rand_1.hex"};
+    int     long_orbits = 5;
+    int     next_model;
+    longint orbit_slots;
+    int     expected_epoch;
+    void'($value$plusargs("orbits=%d", long_orbits));
+    reset_block(0);
+    orbit_slots = 2401;
+    timing(2401, 0, 90, 5, 4'hF);
+    env.load_sine();
+    decision_setup(1);
+    env.load_model(case_model("ens_rand_1.hex"));
+    env.lead = '{0, 0, 1, 0};
+    env.send_links = 4'hF;
+    env.first_slot = 90;
+    env.last_slot = long_orbits * orbit_slots - 1;
+    env.start_run(0, 1);
+    next_model = 0;
+    // one new model per orbit, written while events flow
+    for (int orbit = 0; orbit < long_orbits - 1; orbit++) begin
+      while (env.commit[0].dones != orbit + 1 || env.commit[1].dones != orbit + 1) env.wait_cycles(1);
+      env.load_model(case_model(names[next_model % 6]));
+      next_model++;
+      env.check(env.cycle < env.base + 4 * (orbit_slots * (orbit + 1) - 4),
+                "shadow load did not fit in the orbit");
+      // the last request completes in the cycle before its window opens
+      if (orbit == long_orbits - 2) begin
+        longint opens;
+        opens = env.base + 4 * orbit_slots * (orbit + 1);
+        wait (env.cycle >= opens - 3);
+        env.write(RegCtrl, CtrlEnable | CtrlCommit);
+        env.check(env.commit[0].pending_from == opens,
+                  $sformatf("commit pending from cycle %0d, window opens at %0d",
+                            env.commit[0].pending_from, opens));
+      end else env.write(RegCtrl, CtrlEnable | CtrlCommit);
+      env.refused(1, RegModelData, 32'hDEAD_BEEF);
+      env.check_status();
+    end
+    env.stop_run();
+    env.drain();
+    counters_check();
+    expected_epoch = env.commit[0].dones;
+    env.check(expected_epoch == long_orbits, $sformatf("%0d commits in %0d orbits",
+                                                       expected_epoch, long_orbits));
+
+    // short windows: the copy never fits, each window closing counts an abort
+    env.write(RegQuietLen, 60);
+    env.write(RegIntCause, 32'h1F);
+    env.cause_seen = 0;
+    env.load_model(case_model(names[next_model % 6]));
+    next_model++;
+    env.first_slot = 60;
+    env.last_slot = 2 * orbit_slots - 1;
+    env.start_run(2, 1);
+    env.stop_run();
+    env.drain();
+    counters_check();
+    env.check(env.commit[0].aborts == 2, $sformatf("%0d aborts expected by the testbench",
+                                                   env.commit[0].aborts));
+    env.read_check(RegIntCause, 32'h2, 32'h3, "INT_CAUSE after short windows");
+    env.read_check(RegStatus, 32'h2, 32'h6, "STATUS commit pending after aborts");
+
+    // the pending commit retries in a long window
+    env.write(RegQuietLen, 90);
+    env.first_slot = 90;
+    env.last_slot = orbit_slots + 500;
+    env.start_run(3, 0);
+    env.stop_run();
+    env.drain();
+    counters_check();
+    env.check(env.commit[0].dones == expected_epoch + 1, "retry did not commit");
+    env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
+    print_summary();
+    check_latency();
+  endtask
+
+  // use case 3: link faults and a resync in mid-event
+  task uc3();
+    longint slot;
+    reset_block(0);
+    timing(1001, 0, 90, 0, 4'hF);
+    env.load_sine();
+    decision_setup(1);
+    env.load_model(case_model("ens_rand_3.hex"));
+    env.lead = '{0, 1, 0, 2};
+    env.send_links = 4'hF;
+    env.first_slot = 90;
+    env.last_slot = 2600;
+    // misaligned crossing IDs, missing beats, framing faults
+    env.faults[4 * 100 + 0] = FaultMisalign;
+    env.faults[4 * 140 + 1] = FaultSkipBeat;
+    env.faults[4 * 180 + 2] = FaultBeatOrder;
+    env.faults[4 * 220 + 3] = FaultBeatId;
+    env.faults[4 * 260 + 2] = FaultAbsent;
+    // a late link: one record a slot late, the next one not sent
+    env.faults[4 * 300 + 2] = FaultLate;
+    env.faults[4 * 301 + 2] = FaultAbsent;
+    // a link that moves one slot closer for good and must relock
+    env.lead_switch_slot[3] = 400;
+    env.lead_after[3] = 1;
+    env.clean_from_slot = 1600;
+    env.start_run(0, 1);
+
+    // resync pin pulse in mid-record of slot 600, restart four slots later
+    slot = 600;
+    env.upstream_restarts.push_back(slot + 4);
+    env.resync.pulses.push_back(env.base + 4 * slot - 3);
+    wait (env.cycle >= env.base + 4 * (slot + 300));
+
+    // a second resync through CTRL.RESYNC, completing 3 cycles before a read
+    wait (env.cycle >= env.base + 4 * 1490);
+    env.upstream_restarts.push_back(1504);
+    wait (env.cycle >= env.base + 4 * 1498 + 3);
+    env.write(RegCtrl, CtrlEnable | CtrlResync);
+    env.check(env.restart_slot == 1504, $sformatf("CTRL.RESYNC restart at slot %0d",
+                                                  env.restart_slot));
+    wait (env.cycle >= env.base + 4 * (env.last_slot - 20));
+    for (int l = 0; l < 4; l++)
+      env.read_check(RegLinkStatus + 12'(4 * l),
+                     32'(env.refs[l].locked) << 10 | 32'(env.refs[l].lead) << 12 | 32'h200 |
+                         32'(env.refs[l].status_bits()), 32'h371F,
+                     $sformatf("LINK_STATUS %0d sticky bits, lock and lead", l));
+    for (int l = 0; l < 4; l++)
+      env.read_check(RegLinkErrors + 12'(4 * l), env.refs[l].dropped + env.refs[l].flagged,
+                     32'hFFFF, $sformatf("LINK_ERRORS %0d", l));
+    wait (env.cycle >= env.base + 4 * env.last_slot);
+    env.post(RegCtrl, 0);
+    env.wait_apb_idle();
+    env.drain();
+    print_summary();
+    env.check(env.cause_count[CauseMisaligned] != 0, "no misaligned event");
+    env.check(env.cause_count[CauseMissing] != 0, "no missing-record event");
+    env.check(env.cause_count[CauseLate] != 0, "no late event");
+    env.check(env.cause_count[CauseFraming] != 0, "no framing event");
+    env.check(env.cause_count[CauseResync] != 0, "no resync event");
+    env.check(env.errored_late == 0, $sformatf("%0d errored events after slot %0d",
+                                               env.errored_late, env.clean_from_slot));
+    counters_check();
+    check_latency();
+  endtask
+
+  // use case 3 with random faults on every link, then a quiet stretch that must be clean
+  task uc3_random();
+    fault_e kinds[7] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder,
+                         FaultBeatId, FaultNoLast};
+    int     injected;
+    reset_block(0);
+    timing(1001, 0, 90, 0, 4'hF);
+    env.load_sine();
+    decision_setup(1);
+    env.load_model(case_model("ens_rand_4.hex"));
+    env.lead = '{2, 0, 1, 0};
+    env.send_links = 4'hF;
+    env.first_slot = 90;
+    env.last_slot = 3000;
+    for (longint slot = 120; slot < 2200; slot++) begin
+      int crossing;
+      int link;
+      fault_e kind;
+      crossing = int'(slot % 1001);
+      if (crossing < 110 || crossing > 980 || !env.rng.chance(5)) continue;
+      link = env.rng.below(4);
+      kind = kinds[env.rng.below(7)];
+      if (env.faults.exists(4 * slot + link)) continue;
+      env.faults[4*slot+link] = kind;
+      if (kind == FaultLate) env.faults[4*(slot+1)+link] = FaultAbsent;
+      injected++;
+    end
+    env.clean_from_slot = 2300;
+    env.start_run(0, 1);
+    wait (env.cycle >= env.base + 4 * env.last_slot);
+    env.post(RegCtrl, 0);
+    env.wait_apb_idle();
+    env.drain();
+    print_summary();
+    $display("%0d faults injected", injected);
+    env.check(env.errored_read >= injected / 2, "faults produced too few errored events");
+    env.check(env.errored_late == 0, $sformatf("%0d errored events after slot %0d",
+                                               env.errored_late, env.clean_from_slot));
+    counters_check();
+    check_latency();
+  endtask
+endclass

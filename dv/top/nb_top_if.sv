@@ -1,0 +1,35 @@
+interface nb_top_if (
+    input logic clk
+);
+  import nb_pkg::*;
+
+  logic                                     rst_n;
+  logic [ObjLinks-1:0][ObjLinkWidth-1:0]    lnk_tdata;
+  logic [ObjLinks-1:0][UserWidth-1:0]       lnk_tuser;
+  logic [ObjLinks-1:0]                      lnk_tlast;
+  logic [ObjLinks-1:0]                      lnk_tvalid;
+  logic [ObjLinks-1:0]                      lnk_tready;
+  logic                                     ttc_resync;
+  logic                                     psel;
+  logic                                     penable;
+  logic                                     pwrite;
+  logic [ApbAddrWidth-1:0]                  paddr;
+  logic [ApbDataWidth-1:0]                  pwdata;
+  logic [ApbDataWidth/8-1:0]                pstrb;
+  logic [ApbDataWidth-1:0]                  prdata;
+  logic                                     pready;
+  logic                                     pslverr;
+  logic                                     irq;
+  logic                                     dec_valid;
+  logic [NumAlgos-1:0]                      dec_word;
+  logic                                     dec_accept;
+  logic                                     dec_error;
+  logic                                     dec_playback;
+  logic [CrossingWidth-1:0]                 dec_crossing;
+  logic [EpochWidth-1:0]                    dec_epoch;
+  logic [NumClasses*ScoreWidth-1:0]         dec_score;
+  logic [63:0]                              spy_tdata;
+  logic                                     spy_tlast;
+  logic                                     spy_tvalid;
+  logic                                     spy_tready;
+endinterface
