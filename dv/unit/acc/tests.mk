@@ -1,0 +1,3 @@
+UNIT_TESTS += unit/acc:directed
+UNIT_TESTS += unit/acc:random
+UNIT_TESTS += unit/acc:reset

@@ -1,0 +1,3 @@
+UNIT_TESTS += unit/acc_twr:directed
+UNIT_TESTS += unit/acc_twr:random
+UNIT_TESTS += unit/acc_twr:reset

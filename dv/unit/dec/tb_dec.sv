@@ -1,0 +1,596 @@
+module tb_dec;
+  import nb_pkg::*;
+  import nb_model_pkg::*;
+
+  localparam int unsigned Latency = LatDec;
+  localparam int unsigned PrescaleMax = (1 << PrescaleWidth) - 1;
+  localparam int unsigned NumCutRows = NumAlgos / CutsPerRow;
+
+  // register addresses
+  localparam int AddrCtrl = 'h008;
+  localparam int AddrDefaultWord = 'h02C;
+  localparam int AddrDefaultAccept = 'h030;
+  localparam int AddrMask = 'h034;
+  localparam int AddrVeto = 'h038;
+  localparam int AddrModelAddr = 'h060;
+  localparam int AddrModelData = 'h064;
+  localparam int AddrPrescale = 'h100;
+
+  // dut
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              score_valid;
+  score_vec_t                                        score;
+  tag_t                                              score_tag;
+  model_wr_t                                         model_wr;
+  logic       [     NumAlgos-1:0][PrescaleWidth-1:0] prescale;
+  logic       [     NumAlgos-1:0]                    prescale_clear;
+  logic                                              counter_clear;
+  algo_vec_t                                         mask;
+  algo_vec_t                                         veto;
+  algo_vec_t                                         default_word;
+  logic                                              default_accept;
+  logic       [OutDelayWidth-1:0]                    out_delay;
+  decision_t                                         early;
+  algo_vec_t                                         due;
+  decision_t                                         dec;
+
+  nb_dec u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .score_valid_i   (score_valid),
+      .score_i         (score),
+      .score_tag_i     (score_tag),
+      .model_wr_i      (model_wr),
+      .prescale_i      (prescale),
+      .prescale_clear_i(prescale_clear),
+      .counter_clear_i (counter_clear),
+      .mask_i          (mask),
+      .veto_i          (veto),
+      .default_word_i  (default_word),
+      .default_accept_i(default_accept),
+      .out_delay_i     (out_delay),
+      .early_o         (early),
+      .due_o           (due),
+      .dec_o           (dec)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  typedef struct {
+    longint    due_cycle;
+    decision_t record;
+    algo_vec_t due;
+    string     name;
+  } expect_t;
+
+  longint   cycle;
+  longint   max_cycles;
+  int       checks;
+  int       events;
+  int       passes;
+  int       vetoed;
+  expect_t  early_queue[       $];
+  expect_t  dec_queue  [       $];
+  cut_def_t cuts       [NumAlgos];
+  longint   first_pass [NumAlgos];
+  string    test_name;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("%0t cycle %0d: %s", $time, cycle, message);
+    $display("TEST FAILED");
+    $fatal(1, "tb_dec: mismatch");
+  endfunction
+
+  // checker: every cycle, both outputs against their queues
+  function automatic void check_port(string port, decision_t seen, algo_vec_t seen_due,
+                                     ref expect_t queue[$], input bit with_due);
+    if (queue.size() > 0 && queue[0].due_cycle < cycle) begin
+      fail($sformatf("%s: %s expected at cycle %0d missing", port, queue[0].name, queue[0].due_cycle
+           ));
+    end
+    if (seen.valid === 1'b1) begin
+      expect_t entry;
+      if (queue.size() == 0 || queue[0].due_cycle != cycle) begin
+        fail($sformatf("%s: unexpected decision, crossing %0d", port, seen.crossing));
+      end
+      entry = queue.pop_front();
+      if (seen !== entry.record) begin
+        fail($sformatf(
+             "%s: %s expected word %h accept %0d error %0d playback %0d crossing %0d epoch %0d scores %h, seen word %h accept %0d error %0d playback %0d crossing %0d epoch %0d scores %h",
+             port,
+             entry.name,
+             entry.record.word,
+             entry.record.accept,
+             entry.record.error,
+             entry.record.playback,
+             entry.record.crossing,
+             entry.record.epoch,
+             entry.record.score,
+             seen.word,
+             seen.accept,
+             seen.error,
+             seen.playback,
+             seen.crossing,
+             seen.epoch,
+             seen.score
+             ));
+      end
+      if (with_due && (seen_due !== entry.due)) begin
+        fail($sformatf("%s: %s due expected %h, seen %h", port, entry.name, entry.due, seen_due));
+      end
+      checks++;
+    end else if (seen.valid !== 1'b0) begin
+      fail($sformatf("%s: valid is %b", port, seen.valid));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_port("early_o", early, due, early_queue, 1'b1);
+      check_port("dec_o", dec, '0, dec_queue, 1'b0);
+    end
+    if (cycle > max_cycles) begin
+      $display("watchdog: %0d cycles", max_cycles);
+      $display("TEST FAILED");
+      $fatal(1, "tb_dec: watchdog");
+    end
+  end
+
+  task automatic idle(int cycles);
+    score_valid = 1'b0;
+    score = 'x;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // no event left in the two stages
+  task automatic quiesce();
+    idle(Latency + 1);
+  endtask
+
+  // registers, driven on the port and mirrored in the model
+  task automatic write_prescale(int algo, int unsigned value);
+    prescale[algo] = PrescaleWidth'(value);
+    prescale_clear[algo] = 1'b1;
+    nbm_reg_write(AddrPrescale + 4 * algo, int'(value));
+    @(negedge clk);
+    prescale_clear = '0;
+  endtask
+
+  task automatic clear_counters();
+    counter_clear = 1'b1;
+    nbm_reg_write(AddrCtrl, 0);
+    nbm_reg_write(AddrCtrl, 1);
+    @(negedge clk);
+    counter_clear = 1'b0;
+  endtask
+
+  task automatic write_masks(algo_vec_t mask_value, algo_vec_t veto_value, algo_vec_t default_value,
+                             bit accept_value);
+    mask = mask_value;
+    veto = veto_value;
+    default_word = default_value;
+    default_accept = accept_value;
+    nbm_reg_write(AddrMask, int'(mask_value));
+    nbm_reg_write(AddrVeto, int'(veto_value));
+    nbm_reg_write(AddrDefaultWord, int'(default_value));
+    nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_value}));
+    @(negedge clk);
+  endtask
+
+  // cut rows on the model bus, mirrored through MODEL_ADDR and MODEL_DATA and a commit
+  task automatic load_cuts();
+    for (int r = 0; r < NumCutRows; r++) begin
+      row_data_t row;
+      for (int s = 0; s < CutsPerRow; s++) begin
+        row[CutSlotWidth*s+:CutSlotWidth] = cuts[CutsPerRow*r+s];
+      end
+      model_wr = '{valid: 1'b1, row: row_addr_t'(RowCutBase + r), data: row};
+      nbm_reg_write(AddrModelAddr, (RowCutBase + r) << WordIndexWidth);
+      for (int w = 0; w < WordsPerRow; w++) begin
+        nbm_reg_write(AddrModelData, int'(row[32*w+:32]));
+      end
+      @(negedge clk);
+      // rows outside the cut rows and an idle bus change nothing
+      model_wr = '{valid: 1'b1, row: row_addr_t'(RowBias), data: ~row};
+      @(negedge clk);
+      model_wr = '{valid: 1'b0, row: row_addr_t'(RowCutBase + r), data: ~row};
+      @(negedge clk);
+    end
+    model_wr = '{valid: 1'b1, row: row_addr_t'(RowLast + 1), data: '1};
+    @(negedge clk);
+    model_wr = '0;
+    nbm_commit();
+  endtask
+
+  function automatic cut_def_t random_cut(int always_true_percent);
+    cut_def_t cut;
+    cut = cut_def_t'({$urandom(), $urandom()});
+    if ($urandom_range(0, 99) < always_true_percent) begin
+      cut.cut_a = score_t'(ScoreMin);
+      cut.use_b = 1'b0;
+    end else if ($urandom_range(0, 3) == 0) begin
+      cut.cut_a = score_t'(ScoreMin);
+      cut.use_b = 1'b1;
+      cut.cut_b = score_t'(ScoreMin);
+    end else if ($urandom_range(0, 1) == 0) begin
+      cut.cut_a = score_t'($signed(11'($urandom())));
+      cut.cut_b = score_t'($signed(11'($urandom())));
+    end
+    return cut;
+  endfunction
+
+  // scores at, above and below the cuts, and at the ends of the range
+  function automatic score_vec_t random_scores();
+    score_vec_t value;
+    for (int c = 0; c < NumClasses; c++) begin
+      cut_def_t cut;
+      cut = cuts[$urandom_range(0, NumAlgos-1)];
+      case ($urandom_range(
+          0, 7
+      ))
+        0: value[c] = cut.cut_a;
+        1: value[c] = cut.cut_a - 1;
+        2: value[c] = cut.cut_b;
+        3: value[c] = cut.cut_b + 1;
+        4: value[c] = score_t'(ScoreMax);
+        5: value[c] = score_t'(ScoreMin);
+        6: value[c] = score_t'($signed(11'($urandom())));
+        default: value[c] = score_t'($urandom());
+      endcase
+    end
+    return value;
+  endfunction
+
+  function automatic tag_t random_tag(bit errored, bit playback);
+    tag_t tag;
+    tag = tag_t'({$urandom(), $urandom()});
+    tag.valid = 1'b1;
+    tag.playback = playback;
+    if (!errored) begin
+      tag.cause = '0;
+    end else if (tag.cause == '0) begin
+      tag.cause[$urandom_range(0, $bits(err_cause_t)-1)] = 1'b1;
+    end
+    return tag;
+  endfunction
+
+  // one event into the dut, expected values from the model
+  task automatic send_event(score_vec_t value, tag_t tag, string name);
+    expect_t        entry;
+    bit      [31:0] word;
+    bit             accept;
+    bit      [31:0] due_vector;
+    bit      [31:0] live_due;
+    bit             errored;
+    errored  = (tag.cause != '0);
+    live_due = '0;
+    if (tag.playback) begin
+      // playback uses the live due bits for now: an errored call reads them from the model
+      // without advancing any counter
+      bit [31:0] probe_word;
+      bit        probe_accept;
+      nbm_decide(value, 1, 0, '0, probe_word, probe_accept, live_due);
+    end
+    nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
+    entry.record = '{
+        valid: 1'b1,
+        word: word,
+        accept: accept,
+        error: errored,
+        playback: tag.playback,
+        crossing: tag.crossing,
+        epoch: tag.epoch,
+        score: value
+    };
+    entry.due = due_vector;
+    entry.name = name;
+    entry.due_cycle = cycle + Latency;
+    early_queue.push_back(entry);
+    entry.due_cycle = cycle + Latency + out_delay;
+    dec_queue.push_back(entry);
+    for (int a = 0; a < NumAlgos; a++) begin
+      if (word[a] && !errored && (first_pass[a] < 0)) first_pass[a] = events;
+    end
+    if (!errored && (word != '0)) passes++;
+    if (!errored && (word != '0) && !accept) vetoed++;
+    events++;
+    score_valid = 1'b1;
+    score = value;
+    score_tag = tag;
+    @(negedge clk);
+  endtask
+
+  // counters of the dut against the model's, read when no event is in flight
+  task automatic compare_counters();
+    for (int a = 0; a < NumAlgos; a++) begin
+      if (int'(u_dut.count_q[a]) != nbm_prescale_counter(a)) begin
+        fail($sformatf(
+             "algorithm %0d counter %0d, model %0d", a, u_dut.count_q[a], nbm_prescale_counter(a)));
+      end
+      checks++;
+    end
+  endtask
+
+  // a run of events at the slot rate with random gaps
+  task automatic traffic(int count, int errored_percent, int playback_percent, int gap_max);
+    for (int n = 0; n < count; n++) begin
+      bit errored;
+      bit playback;
+      errored  = ($urandom_range(0, 99) < errored_percent);
+      playback = ($urandom_range(0, 99) < playback_percent);
+      send_event(random_scores(), random_tag(errored, playback), $sformatf("event %0d", events));
+      idle(SlotCycles - 1 + $urandom_range(0, gap_max));
+    end
+    quiesce();
+    compare_counters();
+  endtask
+
+  task automatic random_masks();
+    algo_vec_t values[3];
+    foreach (values[i]) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0: values[i] = '0;
+        1: values[i] = '1;
+        2: values[i] = algo_vec_t'(1) << $urandom_range(0, NumAlgos - 1);
+        default: values[i] = $urandom();
+      endcase
+    end
+    write_masks(values[0], values[1], values[2], 1'($urandom()));
+  endtask
+
+  task automatic setup(int always_true_percent);
+    foreach (cuts[a]) cuts[a] = random_cut(always_true_percent);
+    load_cuts();
+    for (int a = 0; a < NumAlgos; a++) begin
+      write_prescale(a, 1);
+    end
+    write_masks('0, '0, '0, 1'b0);
+    clear_counters();
+  endtask
+
+  // prescale values at the edges, counters driven to their pass points
+  task automatic run_prescale_edges();
+    int unsigned values[] = '{0, 1, 2, 3, PrescaleMax, PrescaleMax - 1, 5, 16, 1000, 2};
+    setup(70);
+    for (int a = 0; a < NumAlgos; a++) begin
+      write_prescale(a, values[a%values.size()]);
+    end
+    traffic(600, 0, 0, 0);
+    // mask a few and repeat
+    write_masks(32'h0000_00F0, 32'h0000_0000, 32'hFFFF_0000, 1'b1);
+    traffic(200, 5, 0, 2);
+  endtask
+
+  // 2^24-1 reaches its pass point after 2^24-2 raw accepts; events here come every cycle
+  task automatic run_prescale_max();
+    setup(0);
+    for (int a = 0; a < NumAlgos; a++) begin
+      cuts[a].cut_a = score_t'(ScoreMin);
+      cuts[a].use_b = 1'b0;
+    end
+    load_cuts();
+    write_prescale(0, PrescaleMax);
+    write_prescale(1, PrescaleMax - 1);
+    write_prescale(2, 0);
+    for (int a = 3; a < NumAlgos; a++) begin
+      write_prescale(a, a);
+    end
+    max_cycles = 64'd40_000_000;
+    foreach (first_pass[a]) first_pass[a] = -1;
+    events = 0;
+    for (int n = 0; n < PrescaleMax + 3; n++) begin
+      send_event(random_scores(), random_tag(0, 0), "long run");
+      if (n % (1 << 22) == 0) $display("%0d events", n);
+    end
+    quiesce();
+    compare_counters();
+    // the n-th raw accept is the first to pass, counting events from 0
+    if (first_pass[0] != PrescaleMax - 1 || first_pass[1] != PrescaleMax - 2
+        || first_pass[2] != -1 || first_pass[5] != 4) begin
+      fail($sformatf(
+           "first passes at events %0d, %0d, %0d and %0d",
+           first_pass[0],
+           first_pass[1],
+           first_pass[2],
+           first_pass[5]
+           ));
+    end
+  endtask
+
+  // prescale writes and enable clear the counters
+  task automatic run_prescale_write();
+    setup(70);
+    for (int round = 0; round < 30; round++) begin
+      for (int a = 0; a < NumAlgos; a++) begin
+        if ($urandom_range(0, 3) == 0) begin
+          write_prescale(a, $urandom_range(0, 6));
+        end
+      end
+      // the same value written again still clears
+      if (round % 3 == 0) write_prescale(7, prescale[7]);
+      if (round % 5 == 4) clear_counters();
+      compare_counters();
+      traffic(40, 5, 5, 1);
+    end
+  endtask
+
+  task automatic run_mask_veto();
+    setup(50);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
+    for (int round = 0; round < 40; round++) begin
+      random_masks();
+      traffic(40, 0, 0, 1);
+    end
+    write_masks('1, '1, '0, 1'b0);
+    traffic(20, 0, 0, 0);
+    write_masks('0, '1, '0, 1'b0);
+    traffic(20, 0, 0, 0);
+    write_masks(32'h0F0F_0F0F, 32'h00FF_00FF, '0, 1'b0);
+    traffic(40, 0, 0, 0);
+  endtask
+
+  task automatic run_errored();
+    setup(60);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+    for (int round = 0; round < 20; round++) begin
+      random_masks();
+      traffic(50, 35, 0, 1);
+    end
+  endtask
+
+  task automatic run_playback();
+    setup(60);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+    for (int round = 0; round < 20; round++) begin
+      random_masks();
+      traffic(50, 10, 35, 1);
+    end
+  endtask
+
+  task automatic run_delay(int distance);
+    out_delay = OutDelayWidth'(distance);
+    @(negedge clk);
+    setup(50);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 5));
+    for (int round = 0; round < 10; round++) begin
+      random_masks();
+      traffic(60, 10, 10, 3);
+    end
+    idle(OutDelayDepth + 4);
+  endtask
+
+  // reset in mid-traffic with records in the delay line, an event right after it
+  task automatic run_reset();
+    out_delay = 6'd63;
+    @(negedge clk);
+    setup(50);
+    for (int round = 0; round < 4; round++) begin
+      longint reset_cycle;
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 5));
+      random_masks();
+      for (int n = 0; n < 30 + round; n++) begin
+        send_event(random_scores(), random_tag(0, 0), $sformatf("event %0d", events));
+        idle(SlotCycles - 1);
+      end
+      rst_n = 1'b0;
+      reset_cycle = cycle;
+      early_queue = early_queue.find(entry) with (entry.due_cycle < reset_cycle);
+      dec_queue = dec_queue.find(entry) with (entry.due_cycle < reset_cycle);
+      idle(3);
+      if (early.valid !== 1'b0 || dec.valid !== 1'b0) fail("decision during reset");
+      rst_n = 1'b1;
+      // counters restart from zero, the cut bank keeps its rows
+      nbm_init(0, 128);
+      load_model_mirror();
+      for (int a = 0; a < NumAlgos; a++) nbm_reg_write(AddrPrescale + 4 * a, int'(prescale[a]));
+      nbm_reg_write(AddrMask, int'(mask));
+      nbm_reg_write(AddrVeto, int'(veto));
+      nbm_reg_write(AddrDefaultWord, int'(default_word));
+      nbm_reg_write(AddrDefaultAccept, int'({31'(0), default_accept}));
+      send_event(random_scores(), random_tag(0, 0), "first after reset");
+      idle(SlotCycles - 1);
+      traffic(20, 10, 10, 1);
+      idle(OutDelayDepth + 4);
+      if (round == 1) begin
+        out_delay = 6'd1;
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  // the model's copy of the cut rows after its reinit
+  task automatic load_model_mirror();
+    for (int r = 0; r < NumCutRows; r++) begin
+      row_data_t row;
+      for (int s = 0; s < CutsPerRow; s++) begin
+        row[CutSlotWidth*s+:CutSlotWidth] = cuts[CutsPerRow*r+s];
+      end
+      nbm_reg_write(AddrModelAddr, (RowCutBase + r) << WordIndexWidth);
+      for (int w = 0; w < WordsPerRow; w++) begin
+        nbm_reg_write(AddrModelData, int'(row[32*w+:32]));
+      end
+    end
+    nbm_commit();
+  endtask
+
+  task automatic run_random();
+    out_delay = OutDelayWidth'($urandom_range(0, OutDelayDepth - 1));
+    @(negedge clk);
+    setup(40);
+    for (int round = 0; round < 30; round++) begin
+      for (int a = 0; a < NumAlgos; a++) begin
+        if ($urandom_range(0, 3) == 0) write_prescale(a, $urandom_range(0, 8));
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        foreach (cuts[a]) cuts[a] = random_cut(30);
+        load_cuts();
+      end
+      random_masks();
+      traffic(50, 15, 15, 3);
+    end
+    idle(OutDelayDepth + 4);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    cycle = 0;
+    max_cycles = 200000;
+    checks = 0;
+    events = 0;
+    passes = 0;
+    vetoed = 0;
+    foreach (first_pass[a]) first_pass[a] = -1;
+    rst_n = 1'b0;
+    score_valid = 1'b0;
+    score = '0;
+    score_tag = '0;
+    model_wr = '0;
+    prescale = '0;
+    prescale_clear = '0;
+    counter_clear = 1'b0;
+    mask = '0;
+    veto = '0;
+    default_word = '0;
+    default_accept = 1'b0;
+    out_delay = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    seed = 32'hdec0_0001;
+    foreach (test_name[i]) seed = seed * 31 + test_name[i];
+    process::self().srandom(seed);
+    nbm_init(0, 128);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    case (test_name)
+      "prescale_edges": run_prescale_edges();
+      "prescale_max": run_prescale_max();
+      "prescale_write": run_prescale_write();
+      "mask_veto": run_mask_veto();
+      "errored": run_errored();
+      "playback": run_playback();
+      "delay_0": run_delay(0);
+      "delay_1": run_delay(1);
+      "delay_37": run_delay(37);
+      "delay_63": run_delay(63);
+      "reset": run_reset();
+      "random": run_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    idle(OutDelayDepth + 4);
+    if (early_queue.size() != 0 || dec_queue.size() != 0) begin
+      fail($sformatf(
+           "%0d early and %0d delayed decisions never seen", early_queue.size(), dec_queue.size()));
+    end
+    if (checks == 0 || events == 0) fail("nothing checked");
+    $display("%0d events, %0d checks, %0d with a trigger word, %0d of them vetoed", events, checks,
+             passes, vetoed);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+UNIT_TESTS += unit/dec:prescale_edges
+UNIT_TESTS += unit/dec:prescale_write
+UNIT_TESTS += unit/dec:mask_veto
+UNIT_TESTS += unit/dec:errored
+UNIT_TESTS += unit/dec:playback
+UNIT_TESTS += unit/dec:delay_0
+UNIT_TESTS += unit/dec:delay_1
+UNIT_TESTS += unit/dec:delay_37
+UNIT_TESTS += unit/dec:delay_63
+UNIT_TESTS += unit/dec:reset
+UNIT_TESTS += unit/dec:random
+UNIT_TESTS += unit/dec:prescale_max

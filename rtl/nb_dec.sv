@@ -1,0 +1,251 @@
+`include "nb_assert.svh"
+
+module nb_dec
+  import nb_pkg::*;
+(
+    input  logic                                              clk_i,
+    // assertions sample the reset in their disable condition, the flops use it asynchronously
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                              rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // scores
+    input  logic                                              score_valid_i,
+    input  score_vec_t                                        score_i,
+    input  tag_t                                              score_tag_i,
+    // active model rows
+    input  model_wr_t                                         model_wr_i,
+    // registers
+    input  logic       [     NumAlgos-1:0][PrescaleWidth-1:0] prescale_i,
+    input  logic       [     NumAlgos-1:0]                    prescale_clear_i,
+    input  logic                                              counter_clear_i,
+    input  algo_vec_t                                         mask_i,
+    input  algo_vec_t                                         veto_i,
+    input  algo_vec_t                                         default_word_i,
+    input  logic                                              default_accept_i,
+    input  logic       [OutDelayWidth-1:0]                    out_delay_i,
+    // decisions
+    output decision_t                                         early_o,
+    output algo_vec_t                                         due_o,
+    output decision_t                                         dec_o
+);
+
+  localparam int unsigned NumCutRows = NumAlgos / CutsPerRow;
+  localparam int unsigned RecordWidth = $bits(decision_t) - 1;
+
+  typedef logic [PrescaleWidth-1:0] count_t;
+
+  `NB_ASSERT_INIT(cut_rows_fit, RowCutBase + NumCutRows - 1 == RowLast)
+
+  // cut bank
+  // No reset: the bank is written by the model bus, and events before the first commit
+  // carry the model cause.
+  score_t cut_a_q  [NumAlgos];
+  class_t class_a_q[NumAlgos];
+  score_t cut_b_q  [NumAlgos];
+  class_t class_b_q[NumAlgos];
+  logic   use_b_q  [NumAlgos];
+
+  for (genvar r = 0; r < NumCutRows; r++) begin : g_cut_row
+    for (genvar s = 0; s < CutsPerRow; s++) begin : g_cut_slot
+      localparam int unsigned Algo = CutsPerRow * r + s;
+
+      cut_def_t slot;
+
+      assign slot = cut_def_t'(model_wr_i.data[CutSlotWidth*s+:CutSlotWidth]);
+
+      always_ff @(posedge clk_i) begin
+        if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowCutBase + r))) begin
+          cut_a_q[Algo]   <= slot.cut_a;
+          class_a_q[Algo] <= slot.class_a;
+          cut_b_q[Algo]   <= slot.cut_b;
+          class_b_q[Algo] <= slot.class_b;
+          use_b_q[Algo]   <= slot.use_b;
+        end
+      end
+
+      // reserved bits of the cut definition
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_reserved;
+      // verilator lint_on UNUSEDSIGNAL
+      assign unused_reserved = ^slot.reserved;
+    end
+  end
+
+  // cut compares
+  algo_vec_t raw;
+
+  always_comb begin
+    for (int a = 0; a < NumAlgos; a++) begin
+      raw[a] = ($signed(score_i[class_a_q[a]]) >= $signed(cut_a_q[a])) &&
+          (!use_b_q[a] || ($signed(score_i[class_b_q[a]]) >= $signed(cut_b_q[a])));
+    end
+  end
+
+  // compare stage
+  logic       cut_valid_q;
+  logic       cut_errored_q;
+  logic       cut_playback_q;
+  crossing_t  cut_crossing_q;
+  epoch_t     cut_epoch_q;
+  algo_vec_t  raw_q;
+  score_vec_t cut_score_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q    <= 1'b0;
+      cut_errored_q  <= 1'b0;
+      cut_playback_q <= 1'b0;
+      cut_crossing_q <= '0;
+      cut_epoch_q    <= '0;
+      raw_q          <= '0;
+    end else begin
+      cut_valid_q <= score_valid_i;
+      if (score_valid_i) begin
+        cut_errored_q  <= (score_tag_i.cause != '0);
+        cut_playback_q <= score_tag_i.playback;
+        cut_crossing_q <= score_tag_i.crossing;
+        cut_epoch_q    <= score_tag_i.epoch;
+        raw_q          <= raw;
+      end
+    end
+  end
+
+  // scores ride along, no reset
+  always_ff @(posedge clk_i) begin
+    if (score_valid_i) begin
+      cut_score_q <= score_i;
+    end
+  end
+
+  // prescale due
+  // The due test C >= P - 1 is made as C + 1 >= P so that the increment serves both
+  // the compare and the update.
+  count_t                      count_q   [NumAlgos];
+  logic      [PrescaleWidth:0] count_next[NumAlgos];
+  algo_vec_t                   due;
+
+  always_comb begin
+    for (int a = 0; a < NumAlgos; a++) begin
+      count_next[a] = {1'b0, count_q[a]} + 1'b1;
+      due[a] = (prescale_i[a] != '0) && (count_next[a] >= {1'b0, prescale_i[a]});
+    end
+  end
+
+  // counter update, live unerrored events only
+  logic live;
+
+  assign live = cut_valid_q && !cut_errored_q && !cut_playback_q;
+
+  for (genvar a = 0; a < NumAlgos; a++) begin : g_counter
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[a] <= '0;
+      end else if (counter_clear_i || prescale_clear_i[a]) begin
+        count_q[a] <= '0;
+      end else if (live && raw_q[a]) begin
+        count_q[a] <= due[a] ? '0 : count_next[a][PrescaleWidth-1:0];
+      end
+    end
+  end
+
+  // trigger word and accept
+  algo_vec_t pass;
+  algo_vec_t word;
+  logic      veto;
+  logic      accept;
+
+  assign pass   = raw_q & due;
+  assign word   = pass & ~mask_i;
+  assign veto   = |(raw_q & veto_i & ~mask_i);
+  assign accept = |(word & ~veto_i) && !veto;
+
+  // decision record
+  decision_t early_d;
+
+  always_comb begin
+    early_d          = '0;
+    early_d.valid    = cut_valid_q;
+    early_d.word     = cut_errored_q ? default_word_i : word;
+    early_d.accept   = cut_errored_q ? default_accept_i : accept;
+    early_d.error    = cut_errored_q;
+    early_d.playback = cut_playback_q;
+    early_d.crossing = cut_crossing_q;
+    early_d.epoch    = cut_epoch_q;
+    early_d.score    = cut_score_q;
+  end
+
+  // output delay line, written with the record before its register
+  logic                   delay_valid;
+  logic [RecordWidth-1:0] delay_record;
+
+  nb_dec_delay #(
+      .Width(RecordWidth)
+  ) u_delay (
+      .clk_i,
+      .rst_ni,
+      .valid_i   (early_d.valid),
+      .data_i    (early_d[RecordWidth-1:0]),
+      .distance_i(out_delay_i),
+      .valid_o   (delay_valid),
+      .data_o    (delay_record)
+  );
+
+  // output registers
+  logic                        early_valid_q;
+  logic      [RecordWidth-1:0] early_record_q;
+  algo_vec_t                   due_q;
+  logic                        dec_valid_q;
+  logic      [RecordWidth-1:0] dec_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_valid_q <= 1'b0;
+      dec_valid_q   <= 1'b0;
+    end else begin
+      early_valid_q <= early_d.valid;
+      dec_valid_q   <= delay_valid;
+    end
+  end
+
+  // record fields, no reset
+  always_ff @(posedge clk_i) begin
+    if (early_d.valid) begin
+      early_record_q <= early_d[RecordWidth-1:0];
+      due_q          <= due;
+    end
+    if (delay_valid) begin
+      dec_record_q <= delay_record;
+    end
+  end
+
+  assign early_o = decision_t'({early_valid_q, early_record_q});
+  assign due_o   = due_q;
+  assign dec_o   = decision_t'({dec_valid_q, dec_record_q});
+
+  // decision checks
+  logic early_errored;
+  logic early_clean;
+
+  assign early_errored = early_o.valid && early_o.error;
+  assign early_clean   = early_o.valid && !early_o.error;
+
+  `NB_ASSERT_KNOWN(score_valid_known, score_valid_i)
+  `NB_ASSERT(score_known, score_valid_i |-> !$isunknown({score_i, score_tag_i}))
+  `NB_ASSERT(score_tag_valid, score_valid_i |-> score_tag_i.valid)
+  `NB_ASSERT(model_wr_known, model_wr_i.valid |-> !$isunknown(model_wr_i))
+  `NB_ASSERT_KNOWN(registers_known, {prescale_i, prescale_clear_i, counter_clear_i, mask_i, veto_i,
+                                     default_word_i, default_accept_i, out_delay_i})
+  `NB_ASSERT_KNOWN(early_valid_known, early_o.valid)
+  `NB_ASSERT(early_known, early_o.valid |-> !$isunknown({early_o, due_o}))
+  `NB_ASSERT_KNOWN(dec_valid_known, dec_o.valid)
+  `NB_ASSERT(dec_known, dec_o.valid |-> !$isunknown(dec_o))
+  `NB_ASSERT(error_word, early_errored |-> (early_o.word == $past(default_word_i)))
+  `NB_ASSERT(error_accept, early_errored |-> (early_o.accept == $past(default_accept_i)))
+  `NB_ASSERT(veto_blocks_accept, early_clean && $past(veto) |-> !early_o.accept)
+  `NB_ASSERT(early_follows_scores, score_valid_i |-> ##(LatDec) early_o.valid)
+  `NB_ASSERT(delay_zero_passes, (out_delay_i == '0) && $stable(out_delay_i)
+                                |-> dec_o.valid == early_o.valid)
+  `NB_COVER(prescale_passes, early_o.valid && !early_o.error && (early_o.word != '0))
+  `NB_COVER(veto_fires, early_o.valid && !early_o.error && !early_o.accept && (early_o.word != '0))
+
+endmodule
