@@ -16,7 +16,7 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci lint elab test test-unit test-top mutants synth pnr clean help
+.PHONY: all ci lint elab test test-unit test-top formal mutants synth pnr clean help
 all: lint elab test
 
 # the test command of the README
@@ -26,6 +26,7 @@ help:
 	@echo "make lint   verilator -Wall and slang on each build"
 	@echo "make elab   yosys elaboration checks on each build"
 	@echo "make test   unit and top-level tests"
+	@echo "make formal  symbiyosys proofs at small sizes"
 	@echo "make mutants  planted test bugs against their tests"
 	@echo "make synth  full-size synthesis (outside CI)"
 	@echo "make pnr    place and route by unit (outside CI)"
@@ -55,6 +56,10 @@ test-unit:
 
 test-top:
 	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TOP_TESTS)
+
+# proofs at small sizes
+formal:
+	$(ROOT)/formal/run.sh $(BUILD_DIR)/formal
 
 # planted test bugs
 mutants:

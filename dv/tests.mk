@@ -4,5 +4,6 @@ TOP_TESTS :=
 
 include $(sort $(wildcard $(ROOT)/dv/unit/*/tests.mk))
 -include $(ROOT)/dv/top/tests.mk
+-include $(ROOT)/dv/top_twr/tests.mk
 
 TESTS = $(UNIT_TESTS) $(TOP_TESTS)

@@ -41,8 +41,20 @@ enum {
   REG_MODEL_ADDR = 0x060,
   REG_MODEL_DATA = 0x064,
   REG_PRESCALE = 0x100,
-  REG_SINE = 0x400
+  REG_SINE = 0x400,
+  REG_MON_SEQ = 0x804,
+  REG_MON_EVENTS = 0x808,
+  REG_MON_ERRORS = 0x80C,
+  REG_MON_RAW = 0x900,
+  REG_MON_PASS = 0x980
 };
+
+/* monitor count layout: events, errors, raw accepts 0..31, prescaled passes 0..31 */
+#define MON_EVENTS 0
+#define MON_ERRORS 1
+#define MON_RAW 2
+#define MON_PASS (MON_RAW + NUM_ALGOS)
+#define MON_COUNTS (MON_PASS + NUM_ALGOS)
 
 static struct {
   int build;
@@ -66,6 +78,11 @@ static struct {
   uint32_t active[NUM_ROWS][WORDS_PER_ROW];
   int epoch;
   int model_valid;
+
+  /* monitor counts of the open window and the last snapshot */
+  uint32_t mon_count[MON_COUNTS];
+  uint32_t mon_snapshot[MON_COUNTS];
+  uint32_t mon_seq;
 } nbm;
 
 /* bit access on little-endian 32-bit word vectors */
@@ -435,6 +452,27 @@ void nbm_scores(const svBitVecVal *features, svBitVecVal *scores) {
 
 /* decisions */
 
+static void mon_add(int index) {
+  if (nbm.mon_count[index] != 0xFFFFFFFFu) nbm.mon_count[index]++;
+}
+
+void nbm_mon_window_end(void) {
+  memcpy(nbm.mon_snapshot, nbm.mon_count, sizeof(nbm.mon_count));
+  memset(nbm.mon_count, 0, sizeof(nbm.mon_count));
+  nbm.mon_seq = (nbm.mon_seq + 1) & 0xFFFFu;
+}
+
+int nbm_mon_read(int addr) {
+  if (addr == REG_MON_SEQ) return (int)nbm.mon_seq;
+  if (addr == REG_MON_EVENTS) return (int)nbm.mon_snapshot[MON_EVENTS];
+  if (addr == REG_MON_ERRORS) return (int)nbm.mon_snapshot[MON_ERRORS];
+  if (addr >= REG_MON_RAW && addr < REG_MON_RAW + 4 * NUM_ALGOS)
+    return (int)nbm.mon_snapshot[MON_RAW + (addr - REG_MON_RAW) / 4];
+  if (addr >= REG_MON_PASS && addr < REG_MON_PASS + 4 * NUM_ALGOS)
+    return (int)nbm.mon_snapshot[MON_PASS + (addr - REG_MON_PASS) / 4];
+  return 0;
+}
+
 static uint32_t raw_word(const int32_t *score) {
   uint32_t raw = 0;
   int a;
@@ -463,6 +501,18 @@ static void decide(const int32_t *score, int errored, int playback, uint32_t due
     if (nbm.prescale[a] != 0 && nbm.counter[a] >= nbm.prescale[a] - 1) live_due |= 1u << a;
   /* an errored live event still reports the due vector of the held counters */
   *due = playback ? due_in : live_due;
+
+  if (!playback) {
+    mon_add(MON_EVENTS);
+    if (errored) {
+      mon_add(MON_ERRORS);
+    } else {
+      for (a = 0; a < NUM_ALGOS; a++) {
+        if ((raw >> a) & 1u) mon_add(MON_RAW + a);
+        if ((raw >> a) & (live_due >> a) & 1u) mon_add(MON_PASS + a);
+      }
+    }
+  }
 
   if (errored) {
     *word = nbm.default_word;

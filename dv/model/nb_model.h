@@ -55,6 +55,12 @@ void nbm_event(const svBitVecVal *payload, int cause, int playback, const svBitV
                svBitVecVal *word, svBit *accept, svBit *error, int *epoch, svBitVecVal *scores,
                svBitVecVal *due);
 
+/* monitor: the open window ends, its counts become the snapshot */
+void nbm_mon_window_end(void);
+
+/* expected snapshot register value at a MON_* byte address */
+int nbm_mon_read(int addr);
+
 #ifdef __cplusplus
 }
 #endif

@@ -27,4 +27,7 @@ package nb_model_pkg;
                                          output bit error, output int epoch,
                                          output bit [71:0] scores, output bit [31:0] due);
 
+  import "DPI-C" function void nbm_mon_window_end();
+  import "DPI-C" function int nbm_mon_read(input int addr);
+
 endpackage

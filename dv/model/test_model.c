@@ -666,6 +666,29 @@ static void test_model_addr(void) {
   check_int("model still valid", nbm_model_valid(), 1);
 }
 
+static void test_monitor(void) {
+  uint32_t due;
+  int accept, k;
+  nbm_init(0, 128);
+  always_model();
+  nbm_reg_write(REG_PRESCALE + 4 * 0, 2);
+  nbm_reg_write(REG_PRESCALE + 4 * 1, 1);
+  for (k = 0; k < 3; k++) decide_once(0, 0, 0, &due, &accept);
+  decide_once(1, 0, 0, &due, &accept);
+  decide_once(0, 1, 0xFFFFFFFFu, &due, &accept);
+  check_int("no snapshot before a window end", nbm_mon_read(0x808), 0);
+  nbm_mon_window_end();
+  check_int("monitor events exclude playback", nbm_mon_read(0x808), 4);
+  check_int("monitor errors", nbm_mon_read(0x80C), 1);
+  check_int("monitor raw of an always-true cut", nbm_mon_read(0x900), 3);
+  check_int("monitor pass at prescale 2", nbm_mon_read(0x980), 1);
+  check_int("monitor raw of a failing cut", nbm_mon_read(0x904), 0);
+  check_int("monitor sequence", nbm_mon_read(0x804), 1);
+  nbm_mon_window_end();
+  check_int("monitor restarts from zero", nbm_mon_read(0x808), 0);
+  check_int("monitor sequence again", nbm_mon_read(0x804), 2);
+}
+
 int main(void) {
   test_delta_phi();
   test_delta_r();
@@ -679,6 +702,7 @@ int main(void) {
   test_veto_mask();
   test_event();
   test_model_addr();
+  test_monitor();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0 && checks > 0) {
     printf("TEST PASSED\n");

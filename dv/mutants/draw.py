@@ -16,17 +16,19 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
-# unit, rtl file pattern, test that must catch its faults
+# unit, rtl file pattern, and the bench whose tests must catch its faults
 UNITS = {
-    "ttc": (r"nb_ttc\.sv", "unit/lnk:faults"),
-    "lnk": (r"nb_lnk.*\.sv", "unit/lnk:faults"),
-    "csr": (r"nb_csr\.sv", "unit/csr:registers"),
-    "mdl": (r"nb_mdl.*\.sv", "unit/mdl:commit"),
-    "sort": (r"nb_sort\.sv", "unit/sort:random"),
-    "feat": (r"nb_feat.*\.sv", "unit/feat:random"),
-    "tree": (r"nb_(tree|fsel).*\.sv", "unit/tree:random"),
-    "acc": (r"nb_acc.*\.sv", "unit/acc:random"),
-    "dec": (r"nb_dec.*\.sv", "unit/dec:random"),
+    "ttc": (r"nb_ttc\.sv", "unit/lnk"),
+    "lnk": (r"nb_lnk.*\.sv", "unit/lnk"),
+    "csr": (r"nb_csr\.sv", "unit/csr"),
+    "mdl": (r"nb_mdl.*\.sv", "unit/mdl"),
+    "sort": (r"nb_sort\.sv", "unit/sort"),
+    "feat": (r"nb_feat.*\.sv", "unit/feat"),
+    "tree": (r"nb_(tree|fsel).*\.sv", "unit/tree"),
+    "acc": (r"nb_acc.*\.sv", "unit/acc"),
+    "dec": (r"nb_dec.*\.sv", "unit/dec"),
+    "mon": (r"nb_mon.*\.sv", "unit/mon"),
+    "spy": (r"nb_spy.*\.sv", "unit/spy"),
 }
 
 # fixed operator list, tried in this order

@@ -31,15 +31,22 @@ lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   local log="$copy/run.log"
-  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=2 "$copy/dv/run_tests.sh" "$copy/build" "$test" >"$log" 2>&1
+  local specs=$test
+  if [ "${test#*:}" = "$test" ]; then
+    specs=$(sed -n 's/^UNIT_TESTS += //p' "$copy/dv/$test/tests.mk")
+  fi
+  # a listed known failure would kill every mutant, so it is left out
+  specs=$(printf '%s\n' $specs | grep -vxF -f <(sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/known_failing.txt"; echo "-") || true)
+  # shellcheck disable=SC2086
+  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=2 "$copy/dv/run_tests.sh" "$copy/build" $specs >"$log" 2>&1
   if grep -q "^BUILD FAILED" "$log"; then
     echo "ERROR $id does not build"
   elif grep -q "^FAIL .*rc=124" "$log"; then
     echo "ERROR $id wall-clock time-out, no kill"
   elif grep -q "^FAIL " "$log"; then
-    echo "KILLED $id by $test"
+    echo "KILLED $id by $(grep -m1 '^FAIL ' "$log" | cut -d' ' -f2)"
   elif grep -q "^PASS " "$log"; then
-    echo "SURVIVED $id ($file:$line) against $test"
+    echo "SURVIVED $id ($file:$line) against every test of $test"
   else
     echo "ERROR $id no result"
   fi

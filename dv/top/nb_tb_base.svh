@@ -33,9 +33,10 @@ localparam bit [31:0] CtrlEnable = 32'h1;
 localparam bit [31:0] CtrlResync = 32'h2;
 localparam bit [31:0] CtrlCommit = 32'h4;
 
-// decision latency of the object build from the last beat, before the output delay
-localparam int LatencySpec = 22;
-localparam int LatencyLimit = 32;
+`include "nb_tb_bench.svh"
+
+localparam int RecordWidth = BeatsPerEvent * TbLinkWidth;
+localparam bit [3:0] LinkEnAll = 4'((1 << TbLinks) - 1);
 
 // error cause bits, in the order of err_cause_t
 localparam int CauseFraming = 0;
@@ -57,19 +58,19 @@ typedef enum int {
 } fault_e;
 
 typedef struct {
-  bit        valid;
-  bit [63:0] data;
+  bit                   valid;
+  bit [TbLinkWidth-1:0] data;
   bit [1:0]  beat;
   bit [11:0] crossing;
   bit        last;
 } beat_t;
 
 typedef struct {
-  bit         valid;
-  bit [11:0]  id;
-  bit [5:0]   cause;
-  bit [255:0] data;
-  longint     end_cycle;
+  bit                   valid;
+  bit [11:0]            id;
+  bit [5:0]             cause;
+  bit [RecordWidth-1:0] data;
+  longint               end_cycle;
 } entry_t;
 
 typedef struct {

@@ -128,7 +128,7 @@ class nb_link_driver;
       bus.lnk_tlast[link] = beat.last;
     end else begin
       bus.lnk_tvalid[link] = 1'b0;
-      bus.lnk_tdata[link] = {rng.word(), rng.word()};
+      for (int w = 0; w < TbLinkWidth / 32; w++) bus.lnk_tdata[link][32*w+:32] = rng.word();
       bus.lnk_tuser[link] = 14'(rng.word());
       bus.lnk_tlast[link] = rng.chance(50);
     end

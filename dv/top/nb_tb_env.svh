@@ -14,9 +14,9 @@ class nb_env;
   int unsigned      num_rows;
   nb_rng            rng;
   nb_apb_driver     apb;
-  nb_link_driver    links[4];
+  nb_link_driver    links[TbLinks];
   nb_resync_driver  resync;
-  nb_link_ref       refs[4];
+  nb_link_ref       refs[TbLinks];
   nb_dec_monitor    decisions;
   nb_scoreboard     board;
 
@@ -71,6 +71,7 @@ class nb_env;
   longint           upstream_restarts[$];
   fault_e           faults[longint];
   bit [1023:0]      crafted[longint];
+  bit               intrude[longint];
   int               pt_range;
   int               tie_percent;
   int               sent_events;
@@ -149,7 +150,7 @@ class nb_env;
     orbit_len = OrbitLenDefault;
     resync_delay = ResyncDelayDefault;
     out_delay = 0;
-    link_en = 4'hF;
+    link_en = LinkEnAll;
     quiet_start = 0;
     quiet_len = 0;
     enabled = 0;
@@ -170,6 +171,7 @@ class nb_env;
     foreach (links[l]) links[l].reset();
     faults.delete();
     crafted.delete();
+    intrude.delete();
     upstream_restarts.delete();
     first_slot = 0;
     last_slot = -1;
@@ -196,7 +198,7 @@ class nb_env;
   endtask
 
   function void drive();
-    beat_t beats[4];
+    beat_t beats[TbLinks];
     bit    rise;
     if (reset_release == cycle) bus.rst_n = 1'b1;
     if (in_reset && reset_release >= 0 && cycle == reset_release + 2) in_reset = 0;
@@ -215,13 +217,13 @@ class nb_env;
   function void sample();
     nb_apb_txn txn;
     if (in_reset) begin
-      check(bus.lnk_tready == 4'h0, "tready high in reset");
+      check(bus.lnk_tready == '0, "tready high in reset");
       check(bus.pready !== 1'b1, "pready high in reset");
       check(bus.dec_valid !== 1'b1, "dec_valid_o high in reset");
       check(bus.irq !== 1'b1, "irq_o high in reset");
       return;
     end
-    if (bus.lnk_tready !== 4'hF) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
     if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");
@@ -239,18 +241,18 @@ class nb_env;
     in_reset = 1;
     reset_release = -1;
     clear_state();
-    nbm_init(0, num_trees);
+    nbm_init(int'(TbBuild), num_trees);
     if (first != null) apb.push(first);
     wait_cycles(low_cycles);
     while ((cycle + 1) % 4 != release_phase) wait_cycles(1);
     reset_release = cycle + 1;
     ready_cycle = reset_release + 2;
     // a well-formed record straddles the end of reset, it must be taken and discarded
-    for (int l = 0; l < 4; l++)
+    for (int l = 0; l < TbLinks; l++)
       for (int b = 0; b < 4; b++) begin
         beat_t beat;
         beat.valid = 1;
-        beat.data = {rng.word(), rng.word()};
+        for (int w = 0; w < TbLinkWidth / 32; w++) beat.data[32*w+:32] = rng.word();
         beat.beat = 2'(b);
         beat.crossing = 12'd5;
         beat.last = b == 3;
@@ -273,7 +275,8 @@ class nb_env;
     if (addr[1:0] != 0) return 0;
     if (addr <= RegVeto || addr inside {RegIntCause, RegIntEnable}) return 1;
     if (addr >= RegEpoch && addr <= RegModelData) return 1;
-    if (addr >= RegLinkStatus && addr < RegLinkErrors + 16) return 1;
+    if (addr >= RegLinkStatus && addr < RegLinkStatus + 4 * TbLinks) return 1;
+    if (addr >= RegLinkErrors && addr < RegLinkErrors + 4 * TbLinks) return 1;
     if (addr >= RegPrescale && addr < RegPrescale + 128) return 1;
     if (addr >= RegSine && addr < RegSine + 1024) return 1;
     return 0;
@@ -472,10 +475,11 @@ class nb_env;
       slot = (cycle - base) / 4;
       open = window_open(slot);
       if (commit[v].pending && !commit[v].copying && cycle >= commit[v].pending_from && open &&
-          restart_slot < 0 && cycle >= commit[v].free_from && window_left(cycle) >= int'(num_rows))
-      begin
+          restart_slot < 0 && cycle >= commit[v].free_from &&
+          window_left(cycle) >= int'(num_rows) + 2) begin
+        // the first row is written 2 cycles after the start
         commit[v].copying = 1;
-        commit[v].copy_end = cycle + num_rows - 1;
+        commit[v].copy_end = cycle + num_rows + 1;
         if (v == 0) $display("cycle %0d: commit copy starts", cycle);
       end
     end
@@ -517,7 +521,7 @@ class nb_env;
   endfunction
 
   function void read_event(longint slot, bit open);
-    entry_t      entries[4];
+    entry_t      entries[TbLinks];
     bit          delivered;
     bit [5:0]    cause;
     bit [1023:0] payload;
@@ -532,14 +536,16 @@ class nb_env;
     cause = 0;
     payload = 0;
     item.last_beat = -1;
-    for (int l = 0; l < 4; l++) begin
+    for (int l = 0; l < TbLinks; l++) begin
       entries[l] = refs[l].take(slot);
       if (!link_en[l]) continue;
       if (entries[l].valid) begin
         delivered = 1;
         cause |= entries[l].cause;
-        payload[256*l+:256] = entries[l].data;
-        if (entries[l].end_cycle > item.last_beat) item.last_beat = entries[l].end_cycle;
+        payload[RecordWidth*l+:RecordWidth] = entries[l].data;
+        // a record sent with lead d ends 4d cycles ahead of the lead-0 beat 3 that L counts from
+        if (entries[l].end_cycle + 4 * refs[l].lead > item.last_beat)
+          item.last_beat = entries[l].end_cycle + 4 * refs[l].lead;
       end else cause[CauseMissing] = 1;
     end
     if (open && !delivered) return;
@@ -605,15 +611,28 @@ class nb_env;
     return object;
   endfunction
 
+  // tower sums take the pT distribution of the sample events of the case files
+  function bit [1023:0] random_payload();
+    bit [1023:0] payload;
+    if (TbBuild == BuildObject) begin
+      for (int i = 0; i < 16; i++) payload[64*i+:64] = random_object();
+      return payload;
+    end
+    for (int j = 0; j < 64; j++)
+      payload[16*j+:16] = rng.chance(90) ? 16'(rng.below(2001)) : 16'(2001 + rng.below(63535));
+    return payload;
+  endfunction
+
   function void plan_slot(longint slot);
     int          x;
     bit [1023:0] payload;
     x = upstream_crossing(slot);
-    if (slot < first_slot || slot > last_slot || upstream_quiet(x)) return;
+    if (slot < first_slot || slot > last_slot) return;
+    if (upstream_quiet(x) && !intrude.exists(slot)) return;
     if (crafted.exists(slot)) payload = crafted[slot];
-    else for (int i = 0; i < 16; i++) payload[64*i+:64] = random_object();
+    else payload = random_payload();
     sent_events++;
-    for (int l = 0; l < 4; l++) begin
+    for (int l = 0; l < TbLinks; l++) begin
       fault_e fault;
       longint start;
       if (!send_links[l]) continue;
@@ -627,7 +646,7 @@ class nb_env;
       for (int b = 0; b < 4; b++) begin
         beat_t beat;
         beat.valid = 1;
-        beat.data = payload[256*l+64*b+:64];
+        beat.data = payload[RecordWidth*l+TbLinkWidth*b+:TbLinkWidth];
         beat.beat = 2'(b);
         beat.crossing = 12'(x);
         beat.last = b == 3;

@@ -142,4 +142,24 @@ class nb_model_builder;
     cuts[4] = cut(-131071, 2, 0, 0, 0);
     return assemble(trees, bias, cuts);
   endfunction
+
+  // tower build: half the trees sit on one rail and the other half decide whether the sum clamps
+  function nb_ensemble rail(bit high);
+    bit [1023:0] trees[];
+    int          bias[4];
+    bit [63:0]   cuts[32];
+    trees = new[num_trees];
+    for (int t = 0; t < int'(num_trees); t++) begin
+      work = random_tree();
+      if (t < int'(num_trees) / 2) for (int m = 0; m < 32; m++) set_leaf(m, high ? 2047 : -2048);
+      set_class(t % 4);
+      trees[t] = work;
+    end
+    bias = '{0, 0, 0, 0};
+    random_cuts(cuts, 131072);
+    cuts[0] = cut(131071, 0, 0, 0, 0);
+    cuts[1] = cut(-131071, 0, 0, 0, 0);
+    cuts[2] = cut(high ? 131000 : -131072, 0, 1, high ? 131071 : -131000, 0);
+    return assemble(trees, bias, cuts);
+  endfunction
 endclass

@@ -9,7 +9,7 @@ class nb_link_ref;
   int         expected_beat;
   bit [11:0]  id;
   bit [5:0]   flags;
-  bit [255:0] data;
+  bit [RecordWidth-1:0] data;
 
   bit         locked;
   int         lead;
@@ -60,7 +60,7 @@ class nb_link_ref;
     else if (beat.beat < expected_beat) flags[CauseFraming] = 1;
     if (beat.crossing != id) flags[CauseFraming] = 1;
     if (beat.last && beat.beat != 3) flags[CauseFraming] = 1;
-    data[64*beat.beat+:64] = beat.data;
+    data[TbLinkWidth*beat.beat+:TbLinkWidth] = beat.data;
     expected_beat = beat.beat + 1;
     if (beat.beat == 3 || beat.last) begin
       if (beat.beat != 3) flags[CauseMissing] = 1;
@@ -182,6 +182,10 @@ class nb_scoreboard;
   int      accepted;
   int      word_bits;
   int      vetoed;
+  int      rail_high;
+  int      rail_low;
+  bit      keep;
+  observed_t kept[longint];
 
   function new(nb_env env);
     this.env = env;
@@ -221,7 +225,13 @@ class nb_scoreboard;
     end
     void'(expected.pop_front());
     env.checks++;
+    if (keep) kept[item.slot] = seen;
     if (item.check_score) word_bits += $countones(item.word);
+    if (item.check_score)
+      for (int c = 0; c < TbClasses; c++) begin
+        if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMax)) rail_high++;
+        if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMin)) rail_low++;
+      end
     if (seen.word !== item.word || seen.accept !== item.accept || seen.error !== item.error ||
         seen.playback !== 1'b0 || seen.crossing !== item.crossing || seen.epoch !== item.epoch ||
         (item.check_score && seen.score !== item.score))
@@ -238,7 +248,7 @@ class nb_scoreboard;
     end
   endfunction
 
-  // bins are the cycles from the last beat 3 to dec_valid_o, less the output delay
+  // bins are the cycles from the lead-0 beat 3 to dec_valid_o, less the output delay
   function void print_histogram();
     $display("latency histogram of unerrored decisions:");
     foreach (histogram[latency])

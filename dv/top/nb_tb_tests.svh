@@ -1,18 +1,19 @@
-localparam string TestsFile = `__FILE__;
-
 class nb_tests;
   nb_env           env;
   nb_model_builder builder;
   string           cases;
 
   function new(nb_env env);
-    string here;
     this.env = env;
     builder = new(env.rng, env.num_trees);
-    here = TestsFile;
-    // the include path gives this file's full name, the cases sit beside the top folder
-    cases = {here.substr(0, here.len() - 1 - 20), "/tests/cases"};
+    // the bench folder comes from the include path, the cases sit beside it under dv
+    cases = {parent(parent(BenchFile)), "/tests/cases"};
     void'($value$plusargs("cases=%s", cases));
+  endfunction
+
+  function string parent(string path);
+    for (int i = path.len() - 1; i > 0; i--) if (path[i] == "/") return path.substr(0, i - 1);
+    return ".";
   endfunction
 
   function nb_ensemble case_model(string name);
@@ -31,12 +32,18 @@ class nb_tests;
   endfunction
 
   task run(string name);
+    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2"})) begin
+      $display("TEST FAILED: test %s is not written for the tower build", name);
+      $fatal(1, "unknown test");
+    end
     case (name)
       "uc1": uc1();
       "directed": directed();
       "uc2": uc2();
       "uc3": uc3();
       "uc3_random": uc3_random();
+      "uc5": uc5();
+      "model_cause": model_cause();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
@@ -54,11 +61,13 @@ class nb_tests;
     env.check(first.start_cycle == env.ready_cycle,
               $sformatf("first access started in cycle %0d, reset ended before cycle %0d",
                         first.start_cycle, env.ready_cycle));
-    env.check(first.rdata == 32'h4E42_0100, $sformatf("ID 0x%08h after reset", first.rdata));
-    env.read_check(RegConfig, 32'(env.num_trees) | (4 << 9) | (4 << 12), 32'h7FFF, "CONFIG");
+    env.check(first.rdata == (32'h4E42_0100 | 32'(TbBuild)),
+              $sformatf("ID 0x%08h after reset", first.rdata));
+    env.read_check(RegConfig, 32'(env.num_trees) | (TbLinks << 9) | (TbClasses << 12), 32'h7FFF,
+                   "CONFIG");
     env.read_check(RegOrbitLen, OrbitLenDefault, 32'hFFFFFFFF, "ORBIT_LEN reset value");
     env.read_check(RegResyncDelay, ResyncDelayDefault, 32'hFFFFFFFF, "RESYNC_DELAY reset value");
-    env.read_check(RegLinkEn, 32'hF, 32'hFFFFFFFF, "LINK_EN reset value");
+    env.read_check(RegLinkEn, 32'(LinkEnAll), 32'hFFFFFFFF, "LINK_EN reset value");
     env.read_check(RegStatus, 0, 32'hFFFFFFFF, "STATUS after reset");
   endtask
 
@@ -133,10 +142,10 @@ class nb_tests;
     int orbits = 5;
     void'($value$plusargs("orbits=%d", orbits));
     reset_block(0);
-    timing(4080, 0, 80, 0, 4'hF);
+    timing(4080, 0, 80, 0, LinkEnAll);
     env.load_sine();
     decision_setup(1);
-    env.load_model(case_model("ens_rand_1.hex"));
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"));
     env.lead = '{0, 1, 0, 2};
     env.send_links = 4'hF;
     env.first_slot = 80;
@@ -199,6 +208,10 @@ class nb_tests;
     env.refused(0, 12'h03C, 0);
     env.refused(1, 12'h03C, 32'hFFFF_FFFF);
     env.refused(0, 12'h0A0, 0);
+    if (TbLinks == 1) begin
+      env.refused(0, RegLinkStatus + 4, 0);
+      env.refused(0, RegLinkErrors + 12, 0);
+    end
     env.refused(1, RegOrbitLen, 15);
     env.refused(1, RegOrbitLen, 4097);
     env.refused(1, RegQuietLen, env.orbit_len + 1);
@@ -234,8 +247,9 @@ class nb_tests;
     end
     case (model_kind)
       0: model = builder.probe(features);
-      1: model = builder.saturation();
-      default: model = case_model("ens_rand_2.hex");
+      1: model = TbBuild == BuildTower ? builder.rail(1) : builder.saturation();
+      3: model = builder.rail(0);
+      default: model = case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_2.hex");
     endcase
     env.load_model(model);
     env.lead = lead;
@@ -246,6 +260,7 @@ class nb_tests;
     // crafted events on even slots, cycling through the list
     for (longint slot = first; slot <= env.last_slot; slot += 2)
       env.crafted[slot] = events[(slot / 2) % events.size()];
+    if (TbBuild == BuildTower) tower_faults();
     // the resync sits at a fixed clock phase, the reset release moves
     env.start_run(1, 1);
     env.refused(1, RegOutDelay, 3);
@@ -260,8 +275,23 @@ class nb_tests;
     $display("sub-run with reset phase %0d: %0d decisions so far", phase, env.board.decisions);
   endtask
 
+  // one fault of each kind on the only link, every record before and after them clean
+  function void tower_faults();
+    fault_e kinds[7] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder,
+                         FaultBeatId, FaultNoLast};
+    foreach (kinds[k]) begin
+      longint slot = 150 + 20 * k;
+      env.faults[4*slot] = kinds[k];
+      if (kinds[k] == FaultLate) env.faults[4*(slot+1)] = FaultAbsent;
+    end
+  endfunction
+
   task directed();
     int leads[4][4] = '{'{0, 0, 0, 0}, '{1, 0, 3, 2}, '{0, 2, 0, 1}, '{3, 3, 0, 3}};
+    if (TbBuild == BuildTower) begin
+      directed_tower();
+      return;
+    end
     directed_run(0, 0, 0, 4'hF, leads[0], 0);
     directed_run(1, 1, 63, 4'hF, leads[1], 0);
     directed_run(2, 2, 63, 4'hB, leads[2], 0);
@@ -271,21 +301,43 @@ class nb_tests;
     counters_check();
   endtask
 
+  // the reset release moves through the 4 phases, each sub-run resets the last one in mid-traffic
+  task directed_tower();
+    int leads[4][4] = '{'{0, 0, 0, 0}, '{1, 0, 0, 0}, '{2, 0, 0, 0}, '{3, 0, 0, 0}};
+    directed_run(0, 0, 0, 4'h1, leads[0], 0);
+    directed_run(1, 1, 63, 4'h1, leads[1], 0);
+    directed_run(2, 2, 17, 4'h1, leads[2], 0);
+    directed_run(3, 3, 0, 4'h1, leads[3], 1);
+    print_summary();
+    $display("scores on the rails: %0d high, %0d low", env.board.rail_high, env.board.rail_low);
+    env.check(env.board.rail_high != 0, "no score reached the high rail");
+    env.check(env.board.rail_low != 0, "no score reached the low rail");
+    env.check(env.cause_count[CauseMisaligned] != 0, "no misaligned event");
+    env.check(env.cause_count[CauseMissing] != 0, "no missing-record event");
+    env.check(env.cause_count[CauseLate] != 0, "no late event");
+    env.check(env.cause_count[CauseFraming] != 0, "no framing event");
+    check_latency();
+    counters_check();
+  endtask
+
   // use case 2: a new model about every 2,000 events, with short windows
   task uc2();
-    string  names[6] = '{"ens_rand_2.hex", "ens_rand_3.hex", "ens_rand_4.hex", "ens_rand_5.hex",
-                         "ens_rand_6.hex", "ens_rand_1.hex"};
+    string  names[$];
     int     long_orbits = 5;
     int     next_model;
     longint orbit_slots;
     int     expected_epoch;
     void'($value$plusargs("orbits=%d", long_orbits));
+    if (TbBuild == BuildTower) names = '{"ens_twr_2.hex", "ens_twr_1.hex"};
+    else
+      names = '{"ens_rand_2.hex", "ens_rand_3.hex", "ens_rand_4.hex", "ens_rand_5.hex",
+                "ens_rand_6.hex", "ens_rand_1.hex"};
     reset_block(0);
     orbit_slots = 2401;
-    timing(2401, 0, 90, 5, 4'hF);
+    timing(2401, 0, 90, 5, LinkEnAll);
     env.load_sine();
     decision_setup(1);
-    env.load_model(case_model("ens_rand_1.hex"));
+    env.load_model(case_model(names[names.size()-1]));
     env.lead = '{0, 0, 1, 0};
     env.send_links = 4'hF;
     env.first_slot = 90;
@@ -295,7 +347,7 @@ class nb_tests;
     // one new model per orbit, written while events flow
     for (int orbit = 0; orbit < long_orbits - 1; orbit++) begin
       while (env.commit[0].dones != orbit + 1 || env.commit[1].dones != orbit + 1) env.wait_cycles(1);
-      env.load_model(case_model(names[next_model % 6]));
+      env.load_model(case_model(names[next_model % names.size()]));
       next_model++;
       env.check(env.cycle < env.base + 4 * (orbit_slots * (orbit + 1) - 4),
                 "shadow load did not fit in the orbit");
@@ -323,7 +375,7 @@ class nb_tests;
     env.write(RegQuietLen, 60);
     env.write(RegIntCause, 32'h1F);
     env.cause_seen = 0;
-    env.load_model(case_model(names[next_model % 6]));
+    env.load_model(case_model(names[next_model % names.size()]));
     next_model++;
     env.first_slot = 60;
     env.last_slot = 2 * orbit_slots - 1;
@@ -456,4 +508,205 @@ class nb_tests;
     counters_check();
     check_latency();
   endtask
+
+  // use case 5: the fitted ensemble against its double-precision scores
+  task uc5();
+    bit [1023:0] payloads[$];
+    real         reference[$][4];
+    nb_ensemble  model;
+    int          trees_in[4];
+    int          bias[4];
+    bit [63:0]   cuts[32];
+    real         worst[4];
+    int          compared;
+    int          railed;
+    int          flipped;
+    int          fd;
+    string       path;
+    path = {cases, "/evt_fit.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot read %s", path);
+      $fatal(1, "missing case file");
+    end
+    while (!$feof(fd)) begin
+      string       line;
+      bit [1023:0] payload;
+      real         score[4];
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() < 2) continue;
+      if ($sscanf(line, "%h %f %f %f %f", payload, score[0], score[1], score[2], score[3]) != 5)
+      begin
+        $display("TEST FAILED: unparsed line %0d of %s", payloads.size() + 1, path);
+        $fatal(1, "bad case file");
+      end
+      payloads.push_back(payload);
+      reference.push_back(score);
+    end
+    $fclose(fd);
+    $display("%0d events read from %s", payloads.size(), path);
+    env.check(payloads.size() == 2000, $sformatf("%0d events in the event file", payloads.size()));
+
+    // class sizes, bias and cuts from the model rows
+    model = case_model("ens_fit.hex");
+    trees_in = '{0, 0, 0, 0};
+    foreach (model.rows[i]) begin
+      int row = model.rows[i];
+      if (row < 2 * int'(env.num_trees) && row % 2 == 1) trees_in[model.data[i][510:509]]++;
+      if (row == RowBias) for (int c = 0; c < 4; c++) bias[c] = int'(score_t'(model.data[i][18*c+:18]));
+      if (row >= RowCutBase && row <= RowLast)
+        for (int a = 0; a < 8; a++) cuts[8*(row-RowCutBase)+a] = model.data[i][64*a+:64];
+    end
+    $display("trees per class %0d %0d %0d %0d, bias %0d %0d %0d %0d", trees_in[0], trees_in[1],
+             trees_in[2], trees_in[3], bias[0], bias[1], bias[2], bias[3]);
+
+    // the settings of the fit, prescales 1 and no mask or veto
+    reset_block(0);
+    timing(4080, 0, 80, 0, 4'hF);
+    env.load_sine();
+    env.write(RegHtThreshold, 100);
+    env.write(RegDefaultWord, env.rng.word());
+    env.write(RegDefaultAccept, 1);
+    env.write(RegMask, 0);
+    env.write(RegVeto, 0);
+    for (int a = 0; a < 32; a++) env.post(RegPrescale + 12'(4 * a), 1);
+    env.wait_apb_idle();
+    env.write(RegIntEnable, 32'h1F);
+    env.load_model(model);
+
+    env.lead = '{0, 1, 0, 2};
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = 80 + payloads.size() - 1;
+    foreach (payloads[e]) env.crafted[80+e] = payloads[e];
+    env.board.keep = 1;
+    env.start_run(0, 1);
+    env.stop_run();
+    env.drain();
+    print_summary();
+    env.check(env.errored_read == 0, "errored events in a clean run");
+    check_latency();
+    counters_check();
+
+    // bound on every class score, and decisions against the unquantized ones
+    worst = '{0.0, 0.0, 0.0, 0.0};
+    compared = 0;
+    railed = 0;
+    flipped = 0;
+    $display("events whose decision differs from the floating-point decision:");
+    foreach (payloads[e]) begin
+      observed_t seen;
+      int        score[4];
+      bit [31:0] float_word;
+      string     detail;
+      if (!env.board.kept.exists(80 + e)) begin
+        env.fail($sformatf("event %0d has no decision to compare", e));
+        continue;
+      end
+      seen = env.board.kept[80+e];
+      for (int c = 0; c < 4; c++) begin
+        real bound;
+        real error;
+        score[c] = int'(score_t'(seen.score[18*c+:18]));
+        bound = 0.5 * trees_in[c];
+        env.checks++;
+        compared++;
+        if (score[c] == ScoreMax || score[c] == ScoreMin) begin
+          railed++;
+          if ((score[c] == ScoreMax) != (reference[e][c] > 0.0))
+            env.fail($sformatf("event %0d class %0d: score %0d on the wrong rail, float %f", e, c,
+                               score[c], reference[e][c]));
+          continue;
+        end
+        error = score[c] - reference[e][c];
+        if (error < 0.0) error = -error;
+        if (error / bound > worst[c]) worst[c] = error / bound;
+        if (error > bound)
+          env.fail($sformatf("event %0d class %0d: score %0d, float %f, off by %f, bound %f", e, c,
+                             score[c], reference[e][c], error, bound));
+      end
+      for (int a = 0; a < 32; a++) begin
+        bit pass_a;
+        bit pass_b;
+        pass_a = reference[e][cuts[a][19:18]] >= real'(int'(score_t'(cuts[a][17:0])));
+        pass_b = !cuts[a][40] || reference[e][cuts[a][39:38]] >= real'(int'(score_t'(cuts[a][37:20])));
+        float_word[a] = pass_a && pass_b;
+      end
+      if (float_word == seen.word && (float_word != 0) == seen.accept) continue;
+      flipped++;
+      detail = "";
+      for (int a = 0; a < 32; a++) begin
+        if (float_word[a] == seen.word[a]) continue;
+        for (int k = 0; k < 2; k++) begin
+          int  class_index;
+          int  cut_value;
+          real distance;
+          if (k == 1 && !cuts[a][40]) continue;
+          class_index = k == 0 ? int'(cuts[a][19:18]) : int'(cuts[a][39:38]);
+          cut_value = k == 0 ? int'(score_t'(cuts[a][17:0])) : int'(score_t'(cuts[a][37:20]));
+          if ((score[class_index] >= cut_value) == (reference[e][class_index] >= real'(cut_value)))
+            continue;
+          distance = reference[e][class_index] - cut_value;
+          detail = {detail, $sformatf(" algo %0d class %0d cut %0d: float %.3f, distance %.3f units, block %0d;",
+                                      a, class_index, cut_value, reference[e][class_index], distance,
+                                      score[class_index])};
+        end
+      end
+      $display("  event %0d crossing %0d word %08h float %08h accept %0d float %0d:%s", e,
+               env.crossing_at(80 + e), seen.word, float_word, seen.accept, float_word != 0,
+               detail);
+    end
+    $display("%0d events differ from the floating-point decision", flipped);
+    $display("%0d class scores compared, %0d on a rail", compared, railed);
+    for (int c = 0; c < 4; c++)
+      $display("class %0d: %0d trees, bound %.1f units, largest error %.3f of the bound", c,
+               trees_in[c], 0.5 * trees_in[c], worst[c]);
+    env.check(compared == 4 * payloads.size(), $sformatf("%0d scores compared", compared));
+  endtask
+
+  // events read while a copy runs, and before the first commit, carry the model cause
+  task model_cause();
+    int     orbit_slots = 2400;
+    int     window_start = 40;
+    int     expected_model;
+    reset_block(0);
+    timing(orbit_slots, window_start, 80, 0, 4'hF);
+    env.load_sine();
+    decision_setup(1);
+    env.load_model(case_model("ens_rand_5.hex"));
+    env.lead = '{0, 1, 0, 2};
+    env.send_links = 4'hF;
+    env.first_slot = 4;
+    env.last_slot = 2 * orbit_slots + 30;
+    // The copy starts at most 5 cycles after the last decision before the window and its last
+    // row lands 262 cycles later. Window slots 0 to 5 and 69 to 71 stay empty so that no event
+    // is read near either end, where the in-flight rule leaves the cycle open.
+    for (int orbit = 0; orbit < 2; orbit++) begin
+      longint opens = orbit * orbit_slots + window_start;
+      for (int k = 6; k <= 68; k++) env.intrude[opens+k] = 1;
+      for (int k = 72; k < 80; k++) env.intrude[opens+k] = 1;
+    end
+    env.start_run(0, 1);
+    while (env.commit[0].dones != 1 || env.commit[1].dones != 1) env.wait_cycles(1);
+    env.check(env.cause_count[CauseModel] == window_start + 63,
+              $sformatf("%0d events with the model cause after the first copy",
+                        env.cause_count[CauseModel]));
+    env.load_model(case_model("ens_rand_6.hex"));
+    env.write(RegCtrl, CtrlEnable | CtrlCommit);
+    env.check(env.cycle < env.base + 4 * (orbit_slots + window_start - 4),
+              "shadow load did not fit in the orbit");
+    env.stop_run();
+    env.drain();
+    print_summary();
+    expected_model = window_start + 2 * 63;
+    env.check(env.commit[0].dones == 2, $sformatf("%0d commits", env.commit[0].dones));
+    env.check(env.cause_count[CauseModel] == expected_model,
+              $sformatf("%0d events with the model cause, %0d planned",
+                        env.cause_count[CauseModel], expected_model));
+    env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * 71,
+              $sformatf("%0d events sent", env.sent_events));
+    check_latency();
+    counters_check();
+  endtask
 endclass
+

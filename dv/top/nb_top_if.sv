@@ -3,12 +3,14 @@ interface nb_top_if (
 );
   import nb_pkg::*;
 
+  `include "nb_tb_bench.svh"
+
   logic                                     rst_n;
-  logic [ObjLinks-1:0][ObjLinkWidth-1:0]    lnk_tdata;
-  logic [ObjLinks-1:0][UserWidth-1:0]       lnk_tuser;
-  logic [ObjLinks-1:0]                      lnk_tlast;
-  logic [ObjLinks-1:0]                      lnk_tvalid;
-  logic [ObjLinks-1:0]                      lnk_tready;
+  logic [TbLinks-1:0][TbLinkWidth-1:0]      lnk_tdata;
+  logic [TbLinks-1:0][UserWidth-1:0]        lnk_tuser;
+  logic [TbLinks-1:0]                       lnk_tlast;
+  logic [TbLinks-1:0]                       lnk_tvalid;
+  logic [TbLinks-1:0]                       lnk_tready;
   logic                                     ttc_resync;
   logic                                     psel;
   logic                                     penable;

@@ -17,7 +17,11 @@ module tb_top #(
 
   nb_top_if bus (.clk(clk));
 
+`ifdef NB_TOWER
+  nb_top_twr #(
+`else
   nb_top_obj #(
+`endif
       .NumTrees(NUM_TREES)
   ) dut (
       .clk_i         (clk),

@@ -1,0 +1,3 @@
+TOP_TESTS += top_twr:uc1
+TOP_TESTS += top_twr:directed
+TOP_TESTS += top_twr:uc2

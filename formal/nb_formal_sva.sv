@@ -1,0 +1,304 @@
+`include "nb_assert.svh"
+
+// one file holds every checker of the formal properties, and each checker reads only some
+// fields of the records it is given
+// verilator lint_off DECLFILENAME
+// verilator lint_off UNUSEDSIGNAL
+
+// read to decision, bound into nb_core
+module nb_core_sva
+  import nb_pkg::*;
+#(
+    parameter build_e Build = BuildObject
+) (
+    input logic      clk_i,
+    input logic      rst_n,
+    input logic      evt_read,
+    input logic      evt_valid,
+    input tag_t      evt_tag,
+    input crossing_t crossing,
+    input epoch_t    epoch,
+    input logic      model_valid,
+    input logic      copying,
+    input model_wr_t model_wr,
+    input decision_t early
+);
+
+  localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
+  localparam int unsigned Flight = Latency - LatLnk + 1;
+
+  logic model_ok;
+
+  assign model_ok = model_valid && !copying;
+
+  logic      [Flight-1:0] read_q;
+  logic      [Flight-1:0] ok_q;
+  crossing_t [Flight-1:0] crossing_q;
+  epoch_t    [Flight-1:0] epoch_q;
+  logic                   ok_flight;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= '0;
+    end else begin
+      read_q <= {read_q[Flight-2:0], evt_read};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ok_q       <= {ok_q[Flight-2:0], model_ok};
+    crossing_q <= {crossing_q[Flight-2:0], crossing};
+    epoch_q    <= {epoch_q[Flight-2:0], epoch};
+  end
+
+  assign ok_flight = (evt_read && model_ok) || |(read_q[Flight-2:0] & ok_q[Flight-2:0]);
+
+  `NB_ASSERT(ReadToDecisionLatency, early.valid == read_q[Flight-1], clk_i, rst_n)
+  `NB_ASSERT(ReadToDecisionCrossing, early.valid |-> early.crossing == crossing_q[Flight-1], clk_i,
+             rst_n)
+  `NB_ASSERT(ReadToDecisionEpoch, early.valid |-> early.epoch == epoch_q[Flight-1], clk_i, rst_n)
+  `NB_ASSERT(ModelCauseErrored, early.valid && !ok_q[Flight-1] |-> early.error, clk_i, rst_n)
+  `NB_ASSERT(TagEpochAtRead, evt_valid |-> evt_tag.epoch == epoch_q[0], clk_i, rst_n)
+  `NB_ASSERT(TagModelAtRead, evt_valid && !ok_q[0] |-> evt_tag.cause.model, clk_i, rst_n)
+  `NB_ASSERT(NoRowInFlight, ok_flight |-> !model_wr.valid, clk_i, rst_n)
+  `NB_ASSERT(EpochHeldInFlight, |(read_q & ok_q) |-> epoch == epoch_q[0], clk_i, rst_n)
+
+endmodule
+
+// slot numbering, bound into nb_ttc
+module nb_ttc_sva
+  import nb_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     running,
+    input phase_t                   phase,
+    input logic                     restart,
+    input crossing_t                crossing,
+    input logic [OrbitLenWidth-1:0] orbit_len
+);
+
+  logic      [SlotCycles-1:0] running_q;
+  crossing_t [SlotCycles-1:0] crossing_q;
+  phase_t                     phase_q;
+  crossing_t                  crossing_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= '0;
+    end else begin
+      running_q <= {running_q[SlotCycles-2:0], running};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    crossing_q <= {crossing_q[SlotCycles-2:0], crossing};
+    phase_q    <= phase;
+  end
+
+  assign crossing_next = (OrbitLenWidth'(crossing_q[SlotCycles-1]) + 1'b1 == orbit_len) ? '0
+      : crossing_q[SlotCycles-1] + 1'b1;
+
+  `NB_ASSERT(SlotPhaseSteps, running && running_q[0] |-> phase == phase_q + 1'b1)
+  `NB_ASSERT(SlotCrossingSteps, running && (phase == '0) && (running_q == '1) && !restart
+                                |-> crossing == crossing_next)
+  `NB_ASSERT(SlotCrossingHeld, running && (phase != '0) && running_q[0] |-> crossing == crossing_q[0])
+  `NB_ASSERT(RestartAtZero, restart |-> (crossing == '0) && (phase == '0))
+
+endmodule
+
+// phase of a fold stage, Stage cycles after the feature vector
+module nb_fold_stage_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned Stage = 1,
+    parameter bit CheckTag = 1'b0
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input logic   fv_valid_i,
+    input tag_t   fv_tag_i,
+    input logic   stage_valid_i,
+    input phase_t stage_phase_i,
+    input tag_t   stage_tag_i
+);
+
+  localparam int unsigned Window = Stage + SlotCycles;
+
+  logic [Window-1:1] accept_q;
+  tag_t [Window-1:1] tag_q;
+  logic              in_fold;
+  phase_t            fold_phase;
+  tag_t              fold_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= '0;
+    end else begin
+      accept_q <= {accept_q[Window-2:1], fv_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q <= {tag_q[Window-2:1], fv_tag_i};
+  end
+
+  always_comb begin
+    in_fold    = 1'b0;
+    fold_phase = '0;
+    fold_tag   = '0;
+    for (int p = 0; p < SlotCycles; p++) begin
+      if (accept_q[Stage+p]) begin
+        in_fold    = 1'b1;
+        fold_phase = phase_t'(p);
+        fold_tag   = tag_q[Stage+p];
+      end
+    end
+  end
+
+  `NB_ASSERT(FoldStageValid, stage_valid_i == in_fold)
+  `NB_ASSERT(FoldStagePhase, in_fold |-> stage_phase_i == fold_phase)
+  `NB_ASSERT(FoldStageTag, in_fold && CheckTag |-> stage_tag_i == fold_tag)
+
+endmodule
+
+// row capture of each bank slot, bound into nb_tree_bank
+module nb_tree_bank_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumEngines  = 32,
+    parameter int unsigned EngineIndex = 0
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input model_wr_t                                 model_wr_i,
+    input leaf_t     [SlotCycles-1:0][NumLeaves-1:0] leaf_o,
+    input class_t    [SlotCycles-1:0]                class_o
+);
+
+  for (genvar p = 0; p < SlotCycles; p++) begin : g_slot
+    localparam row_addr_t HighRow = row_addr_t'(2 * (p * NumEngines + EngineIndex) + 1);
+
+    tree_record_t written;
+
+    assign written = tree_from_rows('0, model_wr_i.data);
+
+    `NB_ASSERT(BankTakesOwnTree, model_wr_i.valid && (model_wr_i.row == HighRow)
+                                 |=> (leaf_o[p] == $past(written.leaf))
+                                 && (class_o[p] == $past(written.class_tag)))
+  end
+
+endmodule
+
+bind nb_core nb_core_sva #(
+    .Build(Build)
+) u_core_sva (
+    .clk_i,
+    .rst_n,
+    .evt_read,
+    .evt_valid,
+    .evt_tag,
+    .crossing,
+    .epoch,
+    .model_valid,
+    .copying,
+    .model_wr,
+    .early
+);
+
+bind nb_ttc nb_ttc_sva u_ttc_sva (
+    .clk_i,
+    .rst_ni,
+    .running  (running_o),
+    .phase    (phase_o),
+    .restart  (restart_o),
+    .crossing (crossing_o),
+    .orbit_len(orbit_len_i)
+);
+
+bind nb_tree nb_fold_stage_sva #(
+    .Stage   (LatFsel + LatTree),
+    .CheckTag(1'b1)
+) u_fold_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i,
+    .stage_valid_i(leaf_valid_o),
+    .stage_phase_i(leaf_phase_o),
+    .stage_tag_i  (leaf_tag_o)
+);
+
+bind nb_fsel nb_fold_stage_sva #(
+    .Stage(1)
+) u_fanout_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i     ('0),
+    .stage_valid_i(fanout_valid_q),
+    .stage_phase_i(fanout_phase_q),
+    .stage_tag_i  ('0)
+);
+
+bind nb_fsel nb_fold_stage_sva #(
+    .Stage(2)
+) u_gather_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i     ('0),
+    .stage_valid_i(gather_valid_q),
+    .stage_phase_i(gather_phase_q),
+    .stage_tag_i  ('0)
+);
+
+bind nb_fsel nb_fold_stage_sva #(
+    .Stage(3)
+) u_node_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i     ('0),
+    .stage_valid_i(node_valid_q),
+    .stage_phase_i(node_phase_q),
+    .stage_tag_i  ('0)
+);
+
+bind nb_tree_engine nb_fold_stage_sva #(
+    .Stage(4)
+) u_compare_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i     ('0),
+    .stage_valid_i(compare_valid_q),
+    .stage_phase_i(compare_phase_q),
+    .stage_tag_i  ('0)
+);
+
+bind nb_tree_engine nb_fold_stage_sva #(
+    .Stage(5)
+) u_leaf_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_valid_i,
+    .fv_tag_i     ('0),
+    .stage_valid_i(leaf_valid_o),
+    .stage_phase_i(leaf_phase_o),
+    .stage_tag_i  ('0)
+);
+
+bind nb_tree_bank nb_tree_bank_sva #(
+    .NumEngines (NumEngines),
+    .EngineIndex(EngineIndex)
+) u_bank_sva (
+    .clk_i,
+    .rst_ni,
+    .model_wr_i,
+    .leaf_o,
+    .class_o
+);
+
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# runs every proof, prints one line each and a closing count, fails unless all pass
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${1:-$root/build/formal}
+jobs=${FORMAL_JOBS:-2}
+limit=${FORMAL_TIMEOUT:-600}
+export TMPDIR=/tmp
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# sby file, task, engine and depth
+proofs=(
+  "nb_core latency_obj abc-pdr unbounded"
+  "nb_core order_obj abc-pdr unbounded"
+  "nb_core epoch_obj abc-pdr unbounded"
+  "nb_core latency_twr abc-pdr unbounded"
+  "nb_core order_twr abc-pdr unbounded"
+  "nb_core epoch_twr abc-pdr unbounded"
+  "nb_ttc slots smtbmc-bitwuzla k-induction,depth=8"
+  "nb_dec_delay delay smtbmc-yices k-induction,depth=4"
+  "nb_tree fold_4 abc-pdr unbounded"
+  "nb_tree fold_8 abc-pdr unbounded"
+  "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"
+)
+
+run_proof() {
+  local sby=$1 task=$2 engine=$3 depth=$4
+  local dir="$out/${sby}_${task}"
+  local start end result
+  start=$(date +%s)
+  local rc=0
+  (cd "$root/formal" && timeout "$limit" sby -f -d "$dir" "$sby.sby" "$task") \
+    >"$out/${sby}_${task}.log" 2>&1 || rc=$?
+  end=$(date +%s)
+  result=ERROR
+  [ "$rc" -eq 124 ] && result=TIMEOUT
+  if [ "$rc" -ne 124 ] && [ -f "$dir/status" ]; then
+    result=$(awk '{print $1}' "$dir/status")
+  fi
+  [ -z "$result" ] && result=ERROR
+  printf '%-6s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
+    >"$out/${sby}_${task}.result"
+}
+export -f run_proof
+export root out limit
+
+rm -f "$out"/*.result
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_proof "$@"' _
+
+pass=0
+fail=0
+for proof in "${proofs[@]}"; do
+  read -r sby task _ <<<"$proof"
+  file="$out/${sby}_${task}.result"
+  if [ -f "$file" ]; then
+    cat "$file"
+    if [ "$(awk '{print $1}' "$file")" = PASS ]; then
+      pass=$((pass + 1))
+      continue
+    fi
+  else
+    echo "ERROR  $sby:$task (no result)"
+  fi
+  fail=$((fail + 1))
+done
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]
