@@ -145,7 +145,10 @@ completes.
 Clearing ``CTRL.ENABLE`` stops the run at once. Records held in the
 alignment buffers are discarded, links lose their lock, and the next
 enable waits for a new run-start resync. Events already read continue to
-their decisions.
+their decisions. A pending commit stays pending. Because the output delay
+line holds decisions in flight, ``OUT_DELAY`` must only be written when
+none is left, that is at least ``L + 64`` cycles after ``ENABLE`` was
+cleared. An earlier write can drop or repeat decisions still in the line.
 
 Link alignment
 --------------
