@@ -1,0 +1,33 @@
+set clk_period 2222
+
+# port budgets in ps
+set input_delay_max 444
+set input_delay_min 40
+set output_delay_max 444
+set output_delay_min -10
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+set reset_port [get_ports rst_ni]
+set data_inputs [all_inputs -no_clocks]
+
+# boundary
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# a unit's neighbor launches and captures on the same clock. The maximum
+# delays leave a fifth of the period for the logic on the far side of the
+# port, and the minimum delays model a fast neighbor flop (clock to output
+# at the fast corner, and a 10 ps hold requirement on its input).
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# the tops take rst_ni straight from the pad into the reset synchronizer,
+# whose assertion is asynchronous and whose release is retimed to clk, so
+# the port has no timing relation to the clock. In a unit, rst_ni is the
+# synchronized reset and keeps the port delays above.
+if {[string match nb_top_* [current_design]]} {
+  set_false_path -from $reset_port
+}
