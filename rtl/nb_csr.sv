@@ -206,6 +206,7 @@ module nb_csr
   logic ready;
   logic complete;
   logic refused;
+  logic read_refused;
   logic wr;
   logic timing_reg;
   logic value_refused;
@@ -366,10 +367,13 @@ module nb_csr
     endcase
   end
 
-  assign apb_pready_o  = ready;
+  assign apb_pready_o = ready;
   assign apb_pslverr_o = complete && refused;
-  assign apb_prdata_o  = (complete && !apb_pwrite_i && !refused) ? rdata : '0;
-  assign sine_raddr_o  = apb_paddr_i[2+:SineIndexWidth];
+  // read data is gated by the read refusals only, which keeps the write-value checks off this path
+  assign read_refused = (reg_sel == RegNone) || ((reg_sel == RegModelData) && shd_err_i)
+      || ((reg_sel == RegExt) && ext_err_i);
+  assign apb_prdata_o = (complete && !apb_pwrite_i && !read_refused) ? rdata : '0;
+  assign sine_raddr_o = apb_paddr_i[2+:SineIndexWidth];
 
   // interrupt causes, a set wins over its clear
   always_comb begin
