@@ -496,56 +496,56 @@ insert one wait state. Timing registers can be written only while
 Access types are RO (read only, writes ignored), RW, W1C (write 1 to
 clear), W1S (write 1 to act, reads 0) and RWT (RW, timing register).
 
-==========  =================  ======  =====================================
-Address     Name               Access  Fields
-==========  =================  ======  =====================================
-0x000       ``ID``             RO      31:16 0x4E42, 15:8 version 1, 0 build
-0x004       ``CONFIG``         RO      8:0 NUM_TREES, 11:9 links, 14:12 classes
-0x008       ``CTRL``           mixed   0 ENABLE (RW), 1 RESYNC (W1S),
-                                       2 COMMIT (W1S)
-0x00C       ``STATUS``         RO      0 running, 1 commit pending,
-                                       2 copying, 3 model valid,
-                                       4 restart scheduled, 15:8 epoch
-0x010       ``ORBIT_LEN``      RWT     12:0 crossings per orbit, 16 to 4096
-0x014       ``RESYNC_DELAY``   RWT     7:0 cycles
-0x018       ``OUT_DELAY``      RWT     5:0 cycles
-0x01C       ``LINK_EN``        RWT     3:0 link enables (bit 0 in tower)
-0x020       ``QUIET_START``    RWT     11:0 first crossing of the window
-0x024       ``QUIET_LEN``      RWT     12:0 window length in crossings
-0x028       ``HT_THRESHOLD``   RW      15:0
-0x02C       ``DEFAULT_WORD``   RW      31:0
-0x030       ``DEFAULT_ACCEPT`` RW      0
-0x034       ``MASK``           RW      31:0
-0x038       ``VETO``           RW      31:0
-0x040       ``INT_CAUSE``      W1C     see below
-0x044       ``INT_ENABLE``     RW      see below
-0x048       ``EPOCH``          RO      7:0
-0x04C       ``ABORT_COUNT``    RO      15:0, saturating
-0x050       ``EVENT_COUNT``    RO      31:0 live events read, wrapping
-0x054       ``ERROR_COUNT``    RO      31:0 errored live events, wrapping
-0x058       ``ORBIT_COUNT``    RO      31:0 orbits since the last restart
-0x05C       ``CROSSING``       RO      11:0 crossing of the current slot
-0x060       ``MODEL_ADDR``     RW      3:0 word, 12:4 row
-0x064       ``MODEL_DATA``     RW      31:0 shadow word at ``MODEL_ADDR``
-0x080+4l    ``LINK_STATUS``    mixed   see below, link l = 0..3
-0x090+4l    ``LINK_ERRORS``    RO      15:0 flagged or dropped records, saturating
-0x100+4a    ``PRESCALE``       RW      23:0 prescale of algorithm a = 0..31
-0x400+4i    ``SINE``           RW      15:0 sine table entry i = 0..255
-0x800       ``MON_WINDOW``     RW      15:0 window length in orbits
-0x804       ``MON_SEQ``        RO      15:0 snapshot sequence number
-0x808       ``MON_EVENTS``     RO      31:0 live events in the snapshot
-0x80C       ``MON_ERRORS``     RO      31:0 errored live events in the snapshot
-0x900+4a    ``MON_RAW``        RO      31:0 raw accepts of algorithm a
-0x980+4a    ``MON_PASS``       RO      31:0 prescaled passes of algorithm a
-0xA00       ``SPY_CTRL``       mixed   0 ARM (W1S), 1 STOP (W1S),
-                                       2 STOP_ON_ERROR (RW, reset 1),
-                                       3 READ (W1S), 4 PLAY (W1S)
-0xA04       ``SPY_STATUS``     RO      0 capturing, 1 stopped, 2 reading,
-                                       3 playing, 25:16 entries captured
-0xA08       ``SPY_FIRST``      RO      8:0 ring index of the oldest entry
-0xA0C       ``SPY_START``      RW      8:0 first entry of a range, from the oldest
-0xA10       ``SPY_LEN``        RW      9:0 entries in a range, 1 to 512
-==========  =================  ======  =====================================
+==========  ====================  ======  =====================================
+Address     Name                  Access  Fields
+==========  ====================  ======  =====================================
+0x000       ``ID``                RO      31:16 0x4E42, 15:8 version 1, 0 build
+0x004       ``CONFIG``            RO      8:0 NUM_TREES, 11:9 links, 14:12 classes
+0x008       ``CTRL``              mixed   0 ENABLE (RW), 1 RESYNC (W1S),
+                                          2 COMMIT (W1S)
+0x00C       ``STATUS``            RO      0 running, 1 commit pending,
+                                          2 copying, 3 model valid,
+                                          4 restart scheduled, 15:8 epoch
+0x010       ``ORBIT_LEN``         RWT     12:0 crossings per orbit, 16 to 4096
+0x014       ``RESYNC_DELAY``      RWT     7:0 cycles
+0x018       ``OUT_DELAY``         RWT     5:0 cycles
+0x01C       ``LINK_EN``           RWT     3:0 link enables (bit 0 in tower)
+0x020       ``QUIET_START``       RWT     11:0 first crossing of the window
+0x024       ``QUIET_LEN``         RWT     12:0 window length in crossings
+0x028       ``HT_THRESHOLD``      RW      15:0
+0x02C       ``DEFAULT_WORD``      RW      31:0
+0x030       ``DEFAULT_ACCEPT``    RW      0
+0x034       ``MASK``              RW      31:0
+0x038       ``VETO``              RW      31:0
+0x040       ``INT_CAUSE``         W1C     see below
+0x044       ``INT_ENABLE``        RW      see below
+0x048       ``EPOCH``             RO      7:0
+0x04C       ``ABORT_COUNT``       RO      15:0, saturating
+0x050       ``EVENT_COUNT``       RO      31:0 live events read, wrapping
+0x054       ``ERROR_COUNT``       RO      31:0 errored live events, wrapping
+0x058       ``ORBIT_COUNT``       RO      31:0 orbits since the last restart
+0x05C       ``CROSSING``          RO      11:0 crossing of the current slot
+0x060       ``MODEL_ADDR``        RW      3:0 word, 12:4 row
+0x064       ``MODEL_DATA``        RW      31:0 shadow word at ``MODEL_ADDR``
+0x080+4l    ``LINK_STATUS``       mixed   see below, link l = 0..3
+0x090+4l    ``LINK_ERRORS``       RO      15:0 flagged or dropped records, saturating
+0x100+4a    ``PRESCALE``          RW      23:0 prescale of algorithm a = 0..31
+0x400+4i    ``SINE``              RW      15:0 sine table entry i = 0..255
+0x800       ``MON_WINDOW``        RW      15:0 window length in orbits
+0x804       ``MON_SEQ``           RO      15:0 snapshot sequence number
+0x808       ``MON_EVENTS``        RO      31:0 live events in the snapshot
+0x80C       ``MON_ERRORS``        RO      31:0 errored live events in the snapshot
+0x900+4a    ``MON_RAW``           RO      31:0 raw accepts of algorithm a
+0x980+4a    ``MON_PASS``          RO      31:0 prescaled passes of algorithm a
+0xA00       ``SPY_CTRL``          mixed   0 ARM (W1S), 1 STOP (W1S),
+                                          2 STOP_ON_ERROR (RW, reset 1),
+                                          3 READ (W1S), 4 PLAY (W1S)
+0xA04       ``SPY_STATUS``        RO      0 capturing, 1 stopped, 2 reading,
+                                          3 playing, 25:16 entries captured
+0xA08       ``SPY_FIRST``         RO      8:0 ring index of the oldest entry
+0xA0C       ``SPY_START``         RW      8:0 first entry of a range, from the oldest
+0xA10       ``SPY_LEN``           RW      9:0 entries in a range, 1 to 512
+==========  ====================  ======  =====================================
 
 Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (16) and
 ``LINK_EN`` (0xF in the object build, 0x1 in the tower build). In the tower
