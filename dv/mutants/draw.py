@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
 """Draw planted test bugs (mutants) on RTL lines and append them to mutants.tsv.
 
-Lines are drawn with shuf from a fixed random source, half from control
-logic and half from datapath logic, and each drawn line gets the first
-operator of a fixed list that applies to it. Rows already in the table are
+Lines are drawn with shuf from a fixed random source, in turn from each
+unit and alternately from control and datapath logic, and each drawn line
+gets the first operator of a fixed list that applies to it. Reset branches
+and assertions are not drawn. Rows already in the table are
 kept; a new draw only adds rows for lines not drawn before.
 
 usage: draw.py COUNT SEED UNIT...   (UNIT as in the unit table below)
 """
+import hashlib
 import os
 import re
 import subprocess
@@ -58,7 +60,7 @@ CONTROL = re.compile(
     re.IGNORECASE)
 SKIP = re.compile(
     r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
-    r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$)|NB_ASSERT|NB_COVER|\$")
+    r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$|always)|NB_ASSERT|NB_COVER|rst_n|\$")
 
 
 def candidates(pattern):
@@ -88,14 +90,18 @@ def mutate(line):
     return None
 
 
-def shuf(items, count, seed):
-    if not items or count <= 0:
+def shuf(items, seed):
+    """Order items by shuf, reading its randomness from a stream made from the seed."""
+    if not items:
         return []
     source = f"/tmp/nb_mutant_seed_{seed}"
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 4096).encode())
+        block = hashlib.sha256(str(seed).encode()).digest()
+        for _ in range(4096):
+            handle.write(block)
+            block = hashlib.sha256(block).digest()
     lines = "\n".join(str(i) for i in range(len(items))) + "\n"
-    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+    picked = subprocess.run(["shuf", f"--random-source={source}"],
                             input=lines, capture_output=True, text=True, check=True)
     return [items[int(i)] for i in picked.stdout.split()]
 
@@ -108,18 +114,35 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[2], row[3]) for row in existing}
-    pool = {"control": [], "data": []}
-    for unit in units:
+
+    # per unit and kind, lines in shuf order
+    pools = {}
+    for number, unit in enumerate(units):
         pattern, test = UNITS[unit]
-        for file, number, kind, old, new in candidates(pattern):
-            if (file, str(number)) not in taken:
-                pool[kind].append((unit, test, file, number, kind, old, new))
-    drawn = shuf(pool["control"], count // 2, seed) + shuf(pool["data"], count - count // 2, seed + 1)
+        rows = [(unit, test, file, line, kind, old, new)
+                for file, line, kind, old, new in candidates(pattern)
+                if (file, str(line)) not in taken]
+        for kind in ("control", "data"):
+            pools[(unit, kind)] = shuf([row for row in rows if row[4] == kind],
+                                       seed * 100 + number * 2 + (kind == "data"))
+
+    # round robin over the units, alternating control and data
+    drawn = []
+    turn = 0
+    while len(drawn) < count and any(pools.values()):
+        unit = units[turn % len(units)]
+        kind = "control" if (turn // len(units) + turn % len(units)) % 2 == 0 else "data"
+        for choice in (kind, "data" if kind == "control" else "control"):
+            if pools[(unit, choice)]:
+                drawn.append(pools[(unit, choice)].pop(0))
+                break
+        turn += 1
+
     next_id = 1 + max([int(row[0]) for row in existing] or [0])
     with open(TABLE, "a") as handle:
         if not existing:
             handle.write("# deliberate test bugs: each row is a one-line fault applied to a copy of the rtl,\n")
-            handle.write("# never to the product, to show that the named test fails on it\n")
+            handle.write("# never to the product, to show that the tests of the named bench fail on it\n")
             handle.write("id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
         for unit, test, file, number, kind, old, new in drawn:
             handle.write(f"{next_id}\t{unit}\t{file}\t{number}\t{kind}\t{test}\t{old.strip()}\t{new.strip()}\n")
