@@ -36,10 +36,7 @@ module nb_core
     output logic      [              63:0]                spy_tdata_o,
     output logic                                          spy_tlast_o,
     output logic                                          spy_tvalid_o,
-    // the spy readout is not built in this release
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                                          spy_tready_i
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned NumEngines = NumTrees / 4;
@@ -141,11 +138,37 @@ module nb_core
   logic                                                  score_valid;
   score_vec_t                                            score;
   tag_t                                                  score_tag;
-  // the spy takes the early decision and the due vector, and it is not built in this release
-  // verilator lint_off UNUSEDSIGNAL
   decision_t                                             early;
   algo_vec_t                                             due;
-  // verilator lint_on UNUSEDSIGNAL
+  algo_vec_t                                             raw;
+  algo_vec_t                                             pass;
+
+  // monitor and spy registers
+  logic                                                  ext_req;
+  logic                                                  ext_write;
+  logic         [  ApbAddrWidth-1:0]                     ext_addr;
+  logic         [  ApbDataWidth-1:0]                     ext_wdata;
+  logic         [  ApbDataWidth-1:0]                     ext_rdata;
+  logic                                                  ext_err;
+  logic                                                  mon_snapshot;
+  logic                                                  spy_stopped;
+  logic                                                  spy_done;
+
+  // playback into the link receivers
+  logic                                                  pb_active;
+  logic                                                  pb_valid;
+  payload_t                                              pb_payload;
+  err_cause_t                                            pb_cause;
+  link_mask_t                                            pb_link_err;
+  logic                                                  evt_live;
+  logic                                                  pb_due_valid;
+  algo_vec_t                                             pb_due;
+  logic                                                  playing;
+
+  // read cycle of every slot while running
+  logic                                                  slot_start;
+
+  assign slot_start = enable && running && (phase == '0);
 
   // registers
   nb_csr #(
@@ -200,7 +223,7 @@ module nb_core
       .orbit_i            (orbit),
       .restart_i          (restart),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_read),
+      .evt_read_i         (evt_live),
       .event_error_i      (event_error),
       .link_status_i      (link_status),
       .link_errors_i      (link_errors),
@@ -212,7 +235,16 @@ module nb_core
       .pending_i          (pending),
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
-      .abort_count_i      (abort_count)
+      .abort_count_i      (abort_count),
+      .ext_req_o          (ext_req),
+      .ext_write_o        (ext_write),
+      .ext_addr_o         (ext_addr),
+      .ext_wdata_o        (ext_wdata),
+      .ext_rdata_i        (ext_rdata),
+      .ext_err_i          (ext_err),
+      .mon_snapshot_i     (mon_snapshot),
+      .spy_stopped_i      (spy_stopped),
+      .spy_done_i         (spy_done)
   );
 
   // timing and links
@@ -263,10 +295,16 @@ module nb_core
       .slot_crossing_i(slot_crossing),
       .orbit_lsb_i    (orbit[OrbitLsbWidth-1:0]),
       .window_open_i  (window_open),
+      .pb_active_i    (pb_active),
+      .pb_valid_i     (pb_valid),
+      .pb_payload_i   (pb_payload),
+      .pb_cause_i     (pb_cause),
+      .pb_link_err_i  (pb_link_err),
       .evt_valid_o    (evt_valid),
       .evt_payload_o  (evt_payload),
       .evt_tag_o      (evt_tag),
       .evt_read_o     (evt_read),
+      .evt_live_o     (evt_live),
       .status_o       (link_status),
       .status_clear_i (status_clear),
       .err_count_o    (link_errors),
@@ -294,7 +332,7 @@ module nb_core
       .window_left_i      (window_left),
       .restart_scheduled_i(restart_scheduled),
       .evt_read_i         (evt_read),
-      .playback_active_i  (1'b0),
+      .playback_active_i  (playing),
       .model_wr_o         (model_wr),
       .epoch_o            (epoch),
       .model_valid_o      (model_valid),
@@ -376,29 +414,110 @@ module nb_core
       .default_word_i  (default_word),
       .default_accept_i(default_accept),
       .out_delay_i     (out_delay),
+      .pb_due_valid_i  (pb_due_valid),
+      .pb_due_i        (pb_due),
       .early_o         (early),
       .due_o           (due),
+      .raw_o           (raw),
+      .pass_o          (pass),
       .dec_o
   );
 
-  // spy readout is not built in this release
-  assign spy_tdata_o  = '0;
-  assign spy_tlast_o  = 1'b0;
-  assign spy_tvalid_o = 1'b0;
+  // monitor and spy register ranges
+  localparam logic [2:0] ExtMon = 3'b100;
+  localparam logic [2:0] ExtSpy = 3'b101;
+
+  logic mon_sel;
+  logic spy_sel;
+  logic [ApbDataWidth-1:0] mon_rdata;
+  logic mon_err;
+  logic [ApbDataWidth-1:0] spy_rdata;
+  logic spy_err;
+
+  assign mon_sel   = ext_addr[ApbAddrWidth-1-:3] == ExtMon;
+  assign spy_sel   = ext_addr[ApbAddrWidth-1-:3] == ExtSpy;
+  assign ext_rdata = mon_sel ? mon_rdata : (spy_sel ? spy_rdata : '0);
+  assign ext_err   = mon_sel ? mon_err : (spy_sel ? spy_err : 1'b1);
+
+  // rate monitors
+  nb_mon #(
+      .DecisionDelay(InFlightCycles)
+  ) u_mon (
+      .clk_i,
+      .rst_ni        (rst_n),
+      .running_i     (running),
+      .slot_start_i  (slot_start),
+      .crossing_i    (crossing),
+      .restart_i     (restart),
+      .dec_valid_i   (early.valid),
+      .dec_error_i   (early.error),
+      .dec_playback_i(early.playback),
+      .raw_i         (raw),
+      .pass_i        (pass),
+      .reg_req_i     (ext_req && mon_sel),
+      .reg_write_i   (ext_write),
+      .reg_addr_i    (ext_addr),
+      .reg_wdata_i   (ext_wdata),
+      .reg_rdata_o   (mon_rdata),
+      .reg_err_o     (mon_err),
+      .snapshot_o    (mon_snapshot)
+  );
+
+  // capture ring, readout and playback
+  nb_spy #(
+      .DecisionDelay   (InFlightCycles),
+      .PlaybackDueDelay(InFlightCycles - LatDec)
+  ) u_spy (
+      .clk_i,
+      .rst_ni        (rst_n),
+      .running_i     (running),
+      .slot_start_i  (slot_start),
+      .window_open_i (window_open),
+      .evt_read_i    (evt_read),
+      .evt_valid_i   (evt_valid),
+      .evt_payload_i (evt_payload),
+      .evt_tag_i     (evt_tag),
+      .dec_valid_i   (early.valid),
+      .dec_i         (early),
+      .due_i         (due),
+      .pb_active_o   (pb_active),
+      .pb_valid_o    (pb_valid),
+      .pb_payload_o  (pb_payload),
+      .pb_cause_o    (pb_cause),
+      .pb_link_err_o (pb_link_err),
+      .pb_due_valid_o(pb_due_valid),
+      .pb_due_o      (pb_due),
+      .playing_o     (playing),
+      .reg_req_i     (ext_req && spy_sel),
+      .reg_write_i   (ext_write),
+      .reg_addr_i    (ext_addr),
+      .reg_wdata_i   (ext_wdata),
+      .reg_rdata_o   (spy_rdata),
+      .reg_err_o     (spy_err),
+      .stopped_o     (spy_stopped),
+      .done_o        (spy_done),
+      .spy_tdata_o,
+      .spy_tlast_o,
+      .spy_tvalid_o,
+      .spy_tready_i
+  );
 
   // fixed latency and order from the read to the decision
 `ifndef SYNTHESIS
   localparam int unsigned Flight = Latency - LatLnk;
 
   logic [Flight-1:0] flight_valid_q;
+  logic [Flight-1:0] flight_model_q;
   crossing_t [Flight-1:0] flight_crossing_q;
   epoch_t [Flight-1:0] flight_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       flight_valid_q <= '0;
+      flight_model_q <= '0;
     end else begin
       flight_valid_q <= {flight_valid_q[Flight-2:0], evt_valid};
+      flight_model_q <= {flight_model_q[Flight-2:0], evt_valid && !evt_tag.cause.model};
     end
   end
 
@@ -412,8 +531,10 @@ module nb_core
              rst_n)
   `NB_ASSERT(DecisionEpochBound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
              rst_n)
-  `NB_ASSERT(CopyOnlyWhenEmpty, model_wr.valid |-> !evt_valid && (flight_valid_q == '0), clk_i,
-             rst_n)
+  // events read during a copy carry the model cause, every other event sees no row written
+  `NB_ASSERT(CopyOnlyWhenEmpty,
+             model_wr.valid |-> !(evt_valid && !evt_tag.cause.model) && (flight_model_q == '0),
+             clk_i, rst_n)
 `endif
 
 endmodule

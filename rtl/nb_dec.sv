@@ -23,9 +23,14 @@ module nb_dec
     input  algo_vec_t                                         default_word_i,
     input  logic                                              default_accept_i,
     input  logic       [OutDelayWidth-1:0]                    out_delay_i,
+    // stored due vector of a replayed event, with its scores
+    input  logic                                              pb_due_valid_i,
+    input  algo_vec_t                                         pb_due_i,
     // decisions
     output decision_t                                         early_o,
     output algo_vec_t                                         due_o,
+    output algo_vec_t                                         raw_o,
+    output algo_vec_t                                         pass_o,
     output decision_t                                         dec_o
 );
 
@@ -88,6 +93,7 @@ module nb_dec
   crossing_t  cut_crossing_q;
   epoch_t     cut_epoch_q;
   algo_vec_t  raw_q;
+  algo_vec_t  pb_due_q;
   score_vec_t cut_score_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,10 +116,11 @@ module nb_dec
     end
   end
 
-  // scores ride along, no reset
+  // scores and the stored due vector ride along, no reset
   always_ff @(posedge clk_i) begin
     if (score_valid_i) begin
       cut_score_q <= score_i;
+      pb_due_q    <= pb_due_i;
     end
   end
 
@@ -122,14 +129,18 @@ module nb_dec
   // the compare and the update.
   count_t                      count_q   [NumAlgos];
   logic      [PrescaleWidth:0] count_next[NumAlgos];
+  algo_vec_t                   due_live;
   algo_vec_t                   due;
 
   always_comb begin
     for (int a = 0; a < NumAlgos; a++) begin
       count_next[a] = {1'b0, count_q[a]} + 1'b1;
-      due[a] = (prescale_i[a] != '0) && (count_next[a] >= {1'b0, prescale_i[a]});
+      due_live[a]   = (prescale_i[a] != '0) && (count_next[a] >= {1'b0, prescale_i[a]});
     end
   end
+
+  // a replayed event decides with the due vector captured with it
+  assign due = cut_playback_q ? pb_due_q : due_live;
 
   // counter update, live unerrored events only
   logic live;
@@ -143,7 +154,7 @@ module nb_dec
       end else if (counter_clear_i || prescale_clear_i[a]) begin
         count_q[a] <= '0;
       end else if (live && raw_q[a]) begin
-        count_q[a] <= due[a] ? '0 : count_next[a][PrescaleWidth-1:0];
+        count_q[a] <= due_live[a] ? '0 : count_next[a][PrescaleWidth-1:0];
       end
     end
   end
@@ -194,6 +205,8 @@ module nb_dec
   logic                        early_valid_q;
   logic      [RecordWidth-1:0] early_record_q;
   algo_vec_t                   due_q;
+  algo_vec_t                   raw_out_q;
+  algo_vec_t                   pass_out_q;
   logic                        dec_valid_q;
   logic      [RecordWidth-1:0] dec_record_q;
 
@@ -212,6 +225,8 @@ module nb_dec
     if (early_d.valid) begin
       early_record_q <= early_d[RecordWidth-1:0];
       due_q          <= due;
+      raw_out_q      <= raw_q;
+      pass_out_q     <= pass;
     end
     if (delay_valid) begin
       dec_record_q <= delay_record;
@@ -220,6 +235,8 @@ module nb_dec
 
   assign early_o = decision_t'({early_valid_q, early_record_q});
   assign due_o   = due_q;
+  assign raw_o   = raw_out_q;
+  assign pass_o  = pass_out_q;
   assign dec_o   = decision_t'({dec_valid_q, dec_record_q});
 
   // decision checks
@@ -232,6 +249,8 @@ module nb_dec
   `NB_ASSERT_KNOWN(score_valid_known, score_valid_i)
   `NB_ASSERT(score_known, score_valid_i |-> !$isunknown({score_i, score_tag_i}))
   `NB_ASSERT(score_tag_valid, score_valid_i |-> score_tag_i.valid)
+  `NB_ASSERT(playback_due_present, score_valid_i && score_tag_i.playback |-> pb_due_valid_i)
+  `NB_ASSERT(playback_due_only_replayed, pb_due_valid_i |-> score_valid_i && score_tag_i.playback)
   `NB_ASSERT(model_wr_known, model_wr_i.valid |-> !$isunknown(model_wr_i))
   `NB_ASSERT_KNOWN(registers_known, {prescale_i, prescale_clear_i, counter_clear_i, mask_i, veto_i,
                                      default_word_i, default_accept_i, out_delay_i})

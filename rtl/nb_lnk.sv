@@ -33,11 +33,18 @@ module nb_lnk
     input  crossing_t    [    SlotTable-1:0]                     slot_crossing_i,
     input  logic         [OrbitLsbWidth-1:0]                     orbit_lsb_i,
     input  logic                                                 window_open_i,
+    // playback from nb_spy
+    input  logic                                                 pb_active_i,
+    input  logic                                                 pb_valid_i,
+    input  payload_t                                             pb_payload_i,
+    input  err_cause_t                                           pb_cause_i,
+    input  link_mask_t                                           pb_link_err_i,
     // event record
     output logic                                                 evt_valid_o,
     output payload_t                                             evt_payload_o,
     output tag_t                                                 evt_tag_o,
     output logic                                                 evt_read_o,
+    output logic                                                 evt_live_o,
     // status
     output link_status_t [     NumLinks-1:0]                     status_o,
     input  logic         [     NumLinks-1:0][LinkStickyBits-1:0] status_clear_i,
@@ -61,6 +68,8 @@ module nb_lnk
   logic                                           read;
   logic                                           deliver_any;
   logic                                           event_now;
+  logic                                           live_now;
+  logic                                           replay_now;
 
   logic       [ NumLinks-1:0]                     link_active;
   logic       [ NumLinks-1:0]                     entry_valid;
@@ -87,6 +96,8 @@ module nb_lnk
   logic                                           event_error_q;
   link_mask_t                                     link_err;
   err_cause_t                                     cause;
+  link_mask_t                                     event_link_err;
+  err_cause_t                                     event_cause;
 
   // no backpressure, ready whenever out of reset
   assign tready_o = {NumLinks{rst_ni}};
@@ -162,9 +173,11 @@ module nb_lnk
     );
   end
 
-  // event rule
+  // event rule, live records are read and dropped while a playback runs
   assign deliver_any = |(link_en_i & entry_valid);
-  assign event_now   = read && (!window_open_i || deliver_any);
+  assign live_now    = read && !pb_active_i && (!window_open_i || deliver_any);
+  assign replay_now  = read && pb_active_i && pb_valid_i;
+  assign event_now   = live_now || replay_now;
 
   always_comb begin
     payload_d = '0;
@@ -188,14 +201,25 @@ module nb_lnk
     cause.model = !model_ok_i;
   end
 
+  // a replayed event keeps its captured causes and takes the model cause of the current read
+  always_comb begin
+    event_cause    = cause;
+    event_link_err = link_err;
+    if (pb_active_i) begin
+      event_cause       = pb_cause_i;
+      event_cause.model = pb_cause_i.model || !model_ok_i;
+      event_link_err    = pb_link_err_i;
+    end
+  end
+
   always_comb begin
     tag_d           = '0;
     tag_d.valid     = 1'b1;
     tag_d.crossing  = slot_crossing_i[CurrentSlot];
     tag_d.orbit_lsb = orbit_lsb_i;
-    tag_d.cause     = cause;
-    tag_d.link_err  = link_err;
-    tag_d.playback  = 1'b0;
+    tag_d.cause     = event_cause;
+    tag_d.link_err  = event_link_err;
+    tag_d.playback  = pb_active_i;
     tag_d.epoch     = epoch_i;
   end
 
@@ -207,7 +231,7 @@ module nb_lnk
       tag_q         <= '0;
     end else begin
       evt_valid_q   <= event_now;
-      event_error_q <= event_now && (cause != '0);
+      event_error_q <= live_now && (cause != '0);
       if (event_now) begin
         tag_q <= tag_d;
       end
@@ -217,7 +241,7 @@ module nb_lnk
   // payload has no reset, evt_valid qualifies it
   always_ff @(posedge clk_i) begin
     if (event_now) begin
-      payload_q <= payload_d;
+      payload_q <= pb_active_i ? pb_payload_i : payload_d;
     end
   end
 
@@ -225,6 +249,7 @@ module nb_lnk
   assign evt_payload_o = payload_q;
   assign evt_tag_o     = tag_q;
   assign evt_read_o    = event_now;
+  assign evt_live_o    = live_now;
   assign event_error_o = event_error_q;
 
   // sticky status and error counters
@@ -283,5 +308,12 @@ module nb_lnk
   `NB_ASSERT_KNOWN(tag_known, evt_valid_o ? evt_tag_o : '0)
   `NB_ASSERT_KNOWN(payload_known, evt_valid_o ? evt_payload_o : '0)
   `NB_ASSERT(error_with_event, event_error_o |-> evt_valid_o && evt_tag_o.cause != '0)
+  `NB_ASSERT_KNOWN(playback_known, {pb_active_i, pb_valid_i})
+  `NB_ASSERT(playback_valid_active, pb_valid_i |-> pb_active_i)
+  `NB_ASSERT(playback_valid_in_read, pb_valid_i |-> read)
+  `NB_ASSERT(live_is_read, evt_live_o |-> evt_read_o && !pb_active_i)
+  `NB_ASSERT(error_only_live, event_error_o |-> !evt_tag_o.playback)
+  `NB_ASSERT(playback_entry_known, replay_now |-> !$isunknown({pb_payload_i, pb_cause_i,
+                                                               pb_link_err_i}))
 
 endmodule

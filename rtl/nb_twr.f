@@ -21,5 +21,7 @@ rtl/nb_acc_csa.sv
 rtl/nb_acc.sv
 rtl/nb_dec_delay.sv
 rtl/nb_dec.sv
+rtl/nb_mon.sv
+rtl/nb_spy.sv
 rtl/nb_core.sv
 rtl/nb_top_twr.sv

@@ -33,6 +33,10 @@ module tb_dec;
   logic       [OutDelayWidth-1:0]                    out_delay;
   decision_t                                         early;
   algo_vec_t                                         due;
+  algo_vec_t                                         raw;
+  algo_vec_t                                         pass;
+  logic                                              pb_due_valid;
+  algo_vec_t                                         pb_due;
   decision_t                                         dec;
 
   nb_dec u_dut (
@@ -50,8 +54,12 @@ module tb_dec;
       .default_word_i  (default_word),
       .default_accept_i(default_accept),
       .out_delay_i     (out_delay),
+      .pb_due_valid_i  (pb_due_valid),
+      .pb_due_i        (pb_due),
       .early_o         (early),
       .due_o           (due),
+      .raw_o           (raw),
+      .pass_o          (pass),
       .dec_o           (dec)
   );
 
@@ -269,11 +277,8 @@ module tb_dec;
     errored  = (tag.cause != '0);
     live_due = '0;
     if (tag.playback) begin
-      // playback uses the live due bits for now: an errored call reads them from the model
-      // without advancing any counter
-      bit [31:0] probe_word;
-      bit        probe_accept;
-      nbm_decide(value, 1, 0, '0, probe_word, probe_accept, live_due);
+      // a replayed event brings the due vector that was captured with it
+      live_due = $urandom();
     end
     nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
     entry.record = '{
@@ -301,7 +306,10 @@ module tb_dec;
     score_valid = 1'b1;
     score = value;
     score_tag = tag;
+    pb_due_valid = tag.playback;
+    pb_due = live_due;
     @(negedge clk);
+    pb_due_valid = 1'b0;
   endtask
 
   // counters of the dut against the model's, read when no event is in flight

@@ -50,6 +50,12 @@ module tb_lnk;
   logic         [        NumLinks-1:0][LinkCountWidth-1:0] err_count;
   logic                                                    link_error;
   logic                                                    event_error;
+  logic                                                    evt_live;
+  logic                                                    pb_active = 1'b0;
+  logic                                                    pb_valid = 1'b0;
+  payload_t                                                pb_payload = '0;
+  err_cause_t                                              pb_cause = '0;
+  link_mask_t                                              pb_link_err = '0;
 
   always #5 clk = !clk;
 
@@ -103,10 +109,16 @@ module tb_lnk;
       .slot_crossing_i(slot_crossing),
       .orbit_lsb_i    (orbit[OrbitLsbWidth-1:0]),
       .window_open_i  (window_open),
+      .pb_active_i    (pb_active),
+      .pb_valid_i     (pb_valid),
+      .pb_payload_i   (pb_payload),
+      .pb_cause_i     (pb_cause),
+      .pb_link_err_i  (pb_link_err),
       .evt_valid_o    (evt_valid),
       .evt_payload_o  (evt_payload),
       .evt_tag_o      (evt_tag),
       .evt_read_o     (evt_read),
+      .evt_live_o     (evt_live),
       .status_o       (status),
       .status_clear_i (status_clear),
       .err_count_o    (err_count),
@@ -128,6 +140,8 @@ module tb_lnk;
   bit       rst_plan = 1'b0;
   bit       en_plan = 1'b0;
   bit       first_cycle_beat = 1'b0;
+  bit       pb_active_plan           [int];
+  replay_t  pb_plan                  [int];
 
   function automatic void fail(string msg);
     errors++;
@@ -165,13 +179,13 @@ module tb_lnk;
         check_eq("cause", evt_tag.cause, e.cause);
         check_eq("link_err", evt_tag.link_err, e.link_err);
         check_eq("epoch", evt_tag.epoch, e.epoch);
-        check_eq("playback", evt_tag.playback, 0);
+        check_eq("playback", evt_tag.playback, e.playback);
         check_eq("tag valid", evt_tag.valid, 1);
         checks++;
         if (evt_payload !== e.payload) begin
           fail($sformatf("payload of crossing %0d", e.crossing));
         end
-        check_eq("event_error", event_error, e.cause != 0);
+        check_eq("event_error", event_error, !e.playback && (e.cause != 0));
         if (no_error_expected) check_eq("unexpected error", e.cause, 0);
         if (latency_expected >= 0) check_eq("latency", cur - e.last_beat3, latency_expected);
         mdl.events[cur].seen = 1'b1;
@@ -180,7 +194,6 @@ module tb_lnk;
       check_eq("evt_valid", evt_valid, 0);
       check_eq("event_error", event_error, 0);
     end
-    check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
     if (link_error) begin
       pulses_seen++;
       check_eq("link_error cycle", mdl.pulse_cycles.exists(cur - 1), 1);
@@ -222,6 +235,17 @@ module tb_lnk;
     quiet_start = crossing_t'(seg.quiet_start);
     quiet_len = OrbitLenWidth'(seg.quiet_len);
     link_en = seg.link_en;
+    pb_active = pb_active_plan.exists(cur);
+    pb_valid = pb_plan.exists(cur);
+    if (pb_valid) begin
+      pb_payload  = pb_plan[cur].payload;
+      pb_cause    = pb_plan[cur].cause;
+      pb_link_err = pb_plan[cur].link_err;
+    end else begin
+      pb_payload  = '0;
+      pb_cause    = '0;
+      pb_link_err = '0;
+    end
     for (int l = 0; l < NumLinks; l++) begin
       if (seg.beats[l].exists(cur)) begin
         beat_t b = seg.beats[l][cur];
@@ -244,6 +268,11 @@ module tb_lnk;
     check_outputs();
     drive_inputs();
     #1;
+    // the read pulses depend on the playback inputs of this cycle, so they are checked after them
+    if (rst_n) begin
+      check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
+      check_eq("evt_live", evt_live, mdl.events.exists(cur + 1) && !mdl.events[cur+1].playback);
+    end
     checks++;
     if (tready !== {NumLinks{rst_n}}) fail("tready does not follow reset");
     if (cur > Watchdog) begin
@@ -339,6 +368,7 @@ module tb_lnk;
       "quiet": test_quiet();
       "reset_traffic": test_reset_traffic();
       "reset_phase": test_reset_phase();
+      "playback": test_playback();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

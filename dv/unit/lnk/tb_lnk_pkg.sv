@@ -19,8 +19,16 @@ package tb_lnk_pkg;
     int       link_err;
     int       epoch;
     int       last_beat3;
+    bit       playback;
     bit       seen;
   } expected_t;
+
+  // one playback entry offered in a read cycle
+  typedef struct {
+    payload_t   payload;
+    err_cause_t cause;
+    link_mask_t link_err;
+  } replay_t;
 
   typedef struct {
     int                      first;

@@ -348,3 +348,62 @@ task automatic test_reset_phase();
     run_segment();
   end
 endtask
+
+// playback over a range of slots: live records are read and dropped, entries become events
+task automatic test_playback();
+  int first_m;
+  int last_m;
+  int stray;
+  int replayed;
+  new_segment();
+  seg.orbit_len   = 64;
+  seg.quiet_start = 20;
+  seg.quiet_len   = 8;
+  mdl.schedule(seg);
+  first_m = 60;
+  last_m  = 130;
+  stray   = first_m;
+  while (!in_window(stray)) stray++;
+  fault[0][70] = KindMissing;
+  fault[3][75] = KindAbsent;
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 200);
+  send(1, stray, 1);
+  end_after_slot(200);
+  mdl.evaluate(seg);
+  pb_active_plan.delete();
+  pb_plan.delete();
+  replayed = 0;
+  for (int m = first_m; m <= last_m; m++) begin
+    int rc;
+    rc = mdl.c0 + 4 * m;
+    for (int c = rc; c < rc + 4; c++) pb_active_plan[c] = 1'b1;
+    mdl.events.delete(rc + 1);
+    if (!in_window(m) && (m % 5 != 0)) begin
+      replay_t    p;
+      expected_t  e;
+      err_cause_t cause;
+      for (int k = 0; k < PayloadWidth / 32; k++) p.payload[32*k+:32] = mix32(m * 64 + k);
+      p.cause = err_cause_t'(mix32(m) % 64);
+      p.link_err = link_mask_t'(mix32(m + 7));
+      pb_plan[rc] = p;
+      cause = p.cause;
+      cause.model = cause.model || !mdl.model_ok_at(seg, rc);
+      e = '{default: 0};
+      e.payload = p.payload;
+      e.crossing = mdl.slot_crossing[m];
+      e.orbit_lsb = mdl.slot_orbit[m] % 16;
+      e.cause = int'(cause);
+      e.link_err = p.link_err;
+      e.epoch = mdl.epoch_at(rc);
+      e.last_beat3 = rc;
+      e.playback = 1'b1;
+      mdl.events[rc+1] = e;
+      replayed++;
+    end
+  end
+  checks++;
+  if (replayed < 40) fail("scenario: too few replayed slots");
+  run_segment();
+  pb_active_plan.delete();
+  pb_plan.delete();
+endtask

@@ -9,3 +9,4 @@ UNIT_TESTS += unit/lnk:single_link
 UNIT_TESTS += unit/lnk:quiet
 UNIT_TESTS += unit/lnk:reset_traffic
 UNIT_TESTS += unit/lnk:reset_phase
+UNIT_TESTS += unit/lnk:playback

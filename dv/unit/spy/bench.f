@@ -1,0 +1,6 @@
+--top-module tb_spy
+rtl/nb_pkg.sv
+rtl/nb_ram_sp.sv
+rtl/nb_spy.sv
+dv/unit/spy/tb_spy_pkg.sv
+dv/unit/spy/tb_spy.sv

@@ -1,0 +1,520 @@
+`timescale 1ns / 1ps
+
+module tb_spy;
+  import nb_pkg::*;
+  import tb_spy_pkg::*;
+
+  localparam int DecisionDelay = 20;
+  localparam int PlaybackDueDelay = 18;
+  localparam int Watchdog = 200000;
+
+  // dut signals
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          running = 1'b0;
+  logic                          slot_start = 1'b0;
+  logic                          window_open = 1'b0;
+  logic                          evt_read = 1'b0;
+  logic                          evt_valid = 1'b0;
+  payload_t                      evt_payload = '0;
+  tag_t                          evt_tag = '0;
+  logic                          dec_valid = 1'b0;
+  decision_t                     dec = '0;
+  algo_vec_t                     due = '0;
+  logic                          pb_active;
+  logic                          pb_valid;
+  payload_t                      pb_payload;
+  err_cause_t                    pb_cause;
+  link_mask_t                    pb_link_err;
+  logic                          pb_due_valid;
+  algo_vec_t                     pb_due;
+  logic                          playing;
+  logic                          reg_req = 1'b0;
+  logic                          reg_write = 1'b0;
+  logic       [ApbAddrWidth-1:0] reg_addr = '0;
+  logic       [ApbDataWidth-1:0] reg_wdata = '0;
+  logic       [ApbDataWidth-1:0] reg_rdata;
+  logic                          reg_err;
+  logic                          stopped;
+  logic                          done;
+  logic       [            63:0] tdata;
+  logic                          tlast;
+  logic                          tvalid;
+  logic                          tready = 1'b0;
+
+  always #5 clk = !clk;
+
+  nb_spy #(
+      .DecisionDelay   (DecisionDelay),
+      .PlaybackDueDelay(PlaybackDueDelay)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .running_i     (running),
+      .slot_start_i  (slot_start),
+      .window_open_i (window_open),
+      .evt_read_i    (evt_read),
+      .evt_valid_i   (evt_valid),
+      .evt_payload_i (evt_payload),
+      .evt_tag_i     (evt_tag),
+      .dec_valid_i   (dec_valid),
+      .dec_i         (dec),
+      .due_i         (due),
+      .pb_active_o   (pb_active),
+      .pb_valid_o    (pb_valid),
+      .pb_payload_o  (pb_payload),
+      .pb_cause_o    (pb_cause),
+      .pb_link_err_o (pb_link_err),
+      .pb_due_valid_o(pb_due_valid),
+      .pb_due_o      (pb_due),
+      .playing_o     (playing),
+      .reg_req_i     (reg_req),
+      .reg_write_i   (reg_write),
+      .reg_addr_i    (reg_addr),
+      .reg_wdata_i   (reg_wdata),
+      .reg_rdata_o   (reg_rdata),
+      .reg_err_o     (reg_err),
+      .stopped_o     (stopped),
+      .done_o        (done),
+      .spy_tdata_o   (tdata),
+      .spy_tlast_o   (tlast),
+      .spy_tvalid_o  (tvalid),
+      .spy_tready_i  (tready)
+  );
+
+  // test state
+  string            test_name;
+  int               cur = 0;
+  int               checks = 0;
+  int               errors = 0;
+  rng_t             rng = new(32'h5EED_0001);
+  spy_model         mdl = new;
+
+  // slot source
+  bit               run_plan = 1'b0;
+  int               slot_base = 0;
+  int               slot_count = 0;
+  int               crossing = 0;
+  int               orbit_len = 64;
+  int               quiet_start = 0;
+  int               quiet_len = 0;
+  bit               live_traffic = 1'b1;
+  int               error_percent = 0;
+  int               error_at = -1;
+  int               live_events = 0;
+  int               epoch = 3;
+
+  // pipeline stages of the bench
+  event_t           at_valid                 [int];
+  event_t           at_decision              [int];
+
+  // register access of the next cycle
+  bit               acc_pending = 1'b0;
+  bit               acc_write;
+  int               acc_addr;
+  int               acc_data;
+  bit               acc_err;
+  int               acc_rdata;
+
+  // readout sink
+  int               tready_percent = 100;
+  logic      [63:0] expect_beats             [$];
+  bit               expect_last              [$];
+  bit               prev_wait = 1'b0;
+  logic      [63:0] prev_tdata;
+  bit               prev_tlast;
+  int               beats_seen = 0;
+  int               first_beat_cycle = -1;
+  int               bubbles = 0;
+
+  // playback expectations
+  bit               pb_skip_first = 1'b0;
+  int               pb_next = 0;
+  int               pb_left = 0;
+  int               pb_entries = 0;
+  int               pb_skipped = 0;
+  algo_vec_t        due_at                   [int];
+
+  // pulses expected within a window of cycles
+  int               done_from = -1;
+  int               done_until = -1;
+  int               dones_seen = 0;
+  int               stops_seen = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%0d: MISMATCH %s", cur, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many mismatches");
+    end
+  endfunction
+
+  function automatic void check_eq(string what, longint actual, longint expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s: got %0h expected %0h", what, actual, expected));
+    end
+  endfunction
+
+  function automatic bit in_window(int x);
+    return (quiet_len != 0) && (x >= quiet_start) && (x < quiet_start + quiet_len);
+  endfunction
+
+  function automatic event_t new_event(int x);
+    event_t e;
+    for (int k = 0; k < PayloadWidth / 32; k++) e.payload[32*k+:32] = rng.next();
+    e.crossing = x;
+    e.cause = '0;
+    e.link_err = '0;
+    if ((error_at == live_events) || (rng.below(100) < error_percent)) begin
+      e.cause = err_cause_t'(1 + rng.below(63));
+      e.link_err = link_mask_t'(rng.next());
+    end
+    e.playback = 1'b0;
+    e.epoch = epoch;
+    e.error = e.cause != 0;
+    e.accept = rng.next() & 1;
+    e.word = rng.next();
+    e.due = rng.next();
+    return e;
+  endfunction
+
+  // inputs of cycle cur that do not depend on the outputs
+  function automatic void drive_inputs();
+    running = run_plan && rst_n;
+    slot_start = running && ((cur - slot_base) % SlotCycles == 0);
+    if (slot_start) begin
+      if (slot_count > 0) crossing = (crossing + 1) % orbit_len;
+      slot_count++;
+    end
+    window_open = running && in_window(crossing);
+    evt_read = 1'b0;
+    evt_valid = at_valid.exists(cur);
+    evt_payload = '0;
+    evt_tag = '0;
+    if (evt_valid) begin
+      event_t e = at_valid[cur];
+      evt_payload = e.payload;
+      evt_tag.valid = 1'b1;
+      evt_tag.crossing = 12'(e.crossing);
+      evt_tag.cause = e.cause;
+      evt_tag.link_err = e.link_err;
+      evt_tag.playback = e.playback;
+      evt_tag.epoch = 8'(e.epoch);
+    end
+    dec_valid = at_decision.exists(cur);
+    dec = '0;
+    due = '0;
+    if (dec_valid) begin
+      event_t e = at_decision[cur];
+      dec.valid = 1'b1;
+      dec.word = e.word;
+      dec.accept = e.accept;
+      dec.error = e.error;
+      dec.playback = e.playback;
+      dec.crossing = 12'(e.crossing);
+      dec.epoch = 8'(e.epoch);
+      dec.score = {4{18'(rng.next())}};
+      due = e.due;
+    end
+    reg_req = acc_pending;
+    reg_write = acc_write;
+    reg_addr = 12'(acc_addr);
+    reg_wdata = acc_data;
+    tready = rng.below(100) < tready_percent;
+  endfunction
+
+  // the event of this slot, live or replayed as nb_lnk would make it
+  function automatic void read_slot();
+    event_t e;
+    bit replay;
+    if (!slot_start) return;
+    replay = mdl.playing && pb_valid;
+    if (mdl.playing && !replay) return;
+    if (!replay && (!live_traffic || window_open)) return;
+    e = new_event(crossing);
+    if (replay) begin
+      e.payload  = pb_payload;
+      e.cause    = pb_cause;
+      e.link_err = pb_link_err;
+      e.playback = 1'b1;
+    end else begin
+      live_events++;
+    end
+    evt_read = 1'b1;
+    at_valid[cur+1] = e;
+    at_decision[cur+DecisionDelay] = e;
+    mdl.read_event(e, cur, DecisionDelay);
+  endfunction
+
+  // readout beats of cycle cur
+  function automatic void check_stream();
+    if (rst_n === 1'b0) begin
+      check_eq("tvalid in reset", tvalid, 0);
+      return;
+    end
+    if (prev_wait) begin
+      check_eq("tvalid held", tvalid, 1);
+      check_eq("tdata stable", tdata == prev_tdata, 1);
+      check_eq("tlast stable", tlast, prev_tlast);
+    end
+    prev_wait  = tvalid && !tready;
+    prev_tdata = tdata;
+    prev_tlast = tlast;
+    if (tvalid && first_beat_cycle < 0) first_beat_cycle = cur;
+    if (!tvalid && expect_beats.size() != 0 && first_beat_cycle >= 0) bubbles++;
+    if (tvalid && tready) begin
+      beats_seen++;
+      if (expect_beats.size() == 0) begin
+        fail("beat with no readout running");
+        return;
+      end
+      checks++;
+      if (tdata !== expect_beats[0]) begin
+        fail($sformatf("beat %0d: got %h expected %h", beats_seen - 1, tdata, expect_beats[0]));
+      end
+      check_eq("tlast", tlast, expect_last[0]);
+      void'(expect_beats.pop_front());
+      void'(expect_last.pop_front());
+      if (expect_beats.size() == 0) begin
+        mdl.reading = 1'b0;
+        done_from   = cur + 1;
+        done_until  = cur + 2;
+      end
+    end
+  endfunction
+
+  // playback outputs of cycle cur
+  function automatic void check_playback();
+    check_eq("pb_active", pb_active, mdl.playing);
+    check_eq("playing", playing, mdl.playing);
+    if (mdl.playing && slot_start) begin
+      if (pb_skip_first) begin
+        pb_skip_first = 1'b0;
+        check_eq("pb_valid in the first slot", pb_valid, 0);
+      end else if (window_open) begin
+        pb_skipped++;
+        check_eq("pb_valid in the window", pb_valid, 0);
+      end else begin
+        event_t e = mdl.ring[pb_next];
+        check_eq("pb_valid", pb_valid, 1);
+        checks++;
+        if (pb_payload !== e.payload) fail($sformatf("pb_payload of ring entry %0d", pb_next));
+        check_eq("pb_cause", pb_cause, e.cause);
+        check_eq("pb_link_err", pb_link_err, e.link_err);
+        due_at[cur+PlaybackDueDelay] = e.due;
+        pb_entries++;
+        pb_next = (pb_next + 1) % Entries;
+        pb_left--;
+        if (pb_left == 0) begin
+          mdl.playing = 1'b0;
+          done_from   = cur + 1;
+          done_until  = cur + 2;
+        end
+      end
+    end else begin
+      check_eq("pb_valid outside a playback slot", pb_valid, 0);
+    end
+    check_eq("pb_due_valid", pb_due_valid, due_at.exists(cur));
+    if (due_at.exists(cur)) begin
+      check_eq("pb_due", pb_due, due_at[cur]);
+      due_at.delete(cur);
+    end
+  endfunction
+
+  // interrupt pulses of cycle cur
+  function automatic void check_pulses();
+    int bound;
+    if (done) begin
+      dones_seen++;
+      checks++;
+      if (cur < done_from || cur > done_until) fail("done pulse outside its window");
+      done_from  = -1;
+      done_until = -1;
+    end else if (done_until >= 0 && cur >= done_until) begin
+      fail("done pulse missing");
+      done_until = -1;
+    end
+    bound = (mdl.last_decision > mdl.stop_cycle ? mdl.last_decision : mdl.stop_cycle) + 3;
+    if (stopped) begin
+      stops_seen++;
+      checks++;
+      if (mdl.state != ModelDrain) fail("stopped pulse without a stop");
+      if (cur <= mdl.last_decision) fail("stopped before the last decision was written");
+      if (cur > bound) fail("stopped pulse late");
+      mdl.state = ModelStopped;
+    end else if (mdl.state == ModelDrain && cur > bound) begin
+      fail("stopped pulse missing");
+      mdl.state = ModelStopped;
+    end
+  endfunction
+
+  // one cycle of the bench: inputs, then outputs and model, in a single process
+  always @(negedge clk) begin
+    cur++;
+    drive_inputs();
+    #1;
+    if (rst_n) read_slot();
+    #1;
+    end_of_cycle();
+  end
+
+  function automatic void end_of_cycle();
+    check_stream();
+    if (rst_n) begin
+      check_playback();
+      check_pulses();
+    end
+    if (acc_pending) begin
+      int rdata;
+      bit err;
+      err = mdl.answer(acc_write, acc_addr, acc_data, running, cur, rdata);
+      check_eq($sformatf("reg_err at %h", acc_addr), reg_err, err);
+      check_eq($sformatf("reg_rdata at %h", acc_addr), reg_rdata, rdata);
+      acc_err   = reg_err;
+      acc_rdata = reg_rdata;
+      if (acc_write && !err) begin
+        mdl.apply_write(acc_addr, acc_data, cur);
+        if (acc_addr == AddrCtrl && (acc_data & CtrlRead)) start_readout();
+        if (acc_addr == AddrCtrl && (acc_data & CtrlPlay)) start_playback();
+      end
+      acc_pending = 1'b0;
+    end
+    if (cur > Watchdog) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  endfunction
+
+  task automatic step();
+    @(negedge clk);
+    #3;
+  endtask
+
+  function automatic void start_readout();
+    logic [63:0] beat[BeatsPerEntry];
+    for (int k = 0; k < mdl.len; k++) begin
+      entry_beats(mdl.ring[mdl.range_index(k)], beat);
+      for (int b = 0; b < BeatsPerEntry; b++) begin
+        expect_beats.push_back(beat[b]);
+        expect_last.push_back(b == BeatsPerEntry - 1);
+      end
+    end
+    first_beat_cycle = -1;
+    bubbles = 0;
+  endfunction
+
+  function automatic void start_playback();
+    pb_skip_first = 1'b1;
+    pb_next = mdl.range_index(0);
+    pb_left = mdl.len;
+    pb_entries = 0;
+    pb_skipped = 0;
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic access (bit write, int addr, int data = 0);
+    acc_pending = 1'b1;
+    acc_write = write;
+    acc_addr = addr;
+    acc_data = data;
+    step();
+  endtask
+
+  task automatic expect_refused(int addr, int data);
+    access (1'b1, addr, data);
+    check_eq($sformatf("refused write %h to %h", data, addr), acc_err, 1);
+  endtask
+
+  task automatic expect_read(int addr, int value);
+    access (1'b0, addr);
+    check_eq($sformatf("read of %h", addr), acc_rdata, value);
+  endtask
+
+  // wait for a number of live events read from now
+  task automatic run_events(int n);
+    int target;
+    target = live_events + n;
+    while (live_events < target) step();
+  endtask
+
+  task automatic wait_stopped();
+    while (mdl.state == ModelDrain) step();
+    run(2);
+    check_eq("stopped state", mdl.state, ModelStopped);
+  endtask
+
+  task automatic wait_readout();
+    while (mdl.reading || done_until >= 0) step();
+    check_eq("beats left", expect_beats.size(), 0);
+  endtask
+
+  task automatic wait_playback();
+    while (mdl.playing || done_until >= 0 || due_at.num() != 0) step();
+  endtask
+
+  task automatic start_run();
+    rst_n = 1'b1;
+    run(3);
+    run_plan   = 1'b1;
+    slot_base  = cur + 2;
+    slot_count = 0;
+    crossing   = 0;
+    run(4);
+  endtask
+
+  task automatic capture(int n, int stop_on_error = 0);
+    access (1'b1, AddrCtrl, CtrlArm | (stop_on_error ? CtrlStopOnError : 0));
+    run_events(n);
+    access (1'b1, AddrCtrl, CtrlStop | (stop_on_error ? CtrlStopOnError : 0));
+    wait_stopped();
+  endtask
+
+  task automatic read_range(int start, int len, int ready_percent);
+    access (1'b1, AddrStart, start);
+    access (1'b1, AddrLen, len);
+    tready_percent = ready_percent;
+    access (1'b1, AddrCtrl, CtrlRead);
+    check_eq("read accepted", acc_err, 0);
+    wait_readout();
+    tready_percent = 100;
+  endtask
+
+  `include "tb_spy_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "capture_short";
+    $display("test %s", test_name);
+    run(3);
+    case (test_name)
+      "capture_short": test_capture_short();
+      "capture_wrap": test_capture_wrap();
+      "readout_wrap": test_readout_wrap();
+      "stop_error": test_stop_error();
+      "stop_command": test_stop_command();
+      "playback": test_playback();
+      "refusals": test_refusals();
+      "reset_readout": test_reset_readout();
+      default: begin
+        $display("TEST FAILED");
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    run(40);
+    check_eq("beats left at the end", expect_beats.size(), 0);
+    if (errors == 0 && checks > 100) begin
+      $display("%0d checks", checks);
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d checks, %0d mismatches", checks, errors);
+      $display("TEST FAILED");
+      $fatal(1, "failed");
+    end
+    $finish;
+  end
+
+endmodule
