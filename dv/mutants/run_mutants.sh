@@ -16,20 +16,23 @@ run_row() {
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
   rm -rf "$copy/dv/mutants"
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
+  # the drawn line, or the nearest line with the same text if edits above it moved it
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+matches = [i for i, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    sys.exit(1)
+index = min(matches, key=lambda i: abs(i - (number - 1)))
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
     echo "ERROR $id line gone ($file:$line)"
     return
   fi
-  python3 - "$copy/$file" "$line" "$new" <<'PY'
-import sys
-path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
   local log="$copy/run.log"
   local specs=$test
   if [ "${test#*:}" = "$test" ]; then
