@@ -6,8 +6,8 @@ the link receivers and the decision port. An event is read once per
 4-cycle slot, passes a fixed chain of units and leaves a fixed number of
 cycles after its last input beat. Nothing in the chain can hold an event
 back, so the fixed latency follows from the structure rather than from a
-scheduler. The only flow control in the block is on the APB wait state of
-``MODEL_DATA`` reads and on the spy readout stream.
+scheduler. The only flow control in the block is the APB wait state of
+``MODEL_DATA`` reads and the backpressure of the spy readout stream.
 
 Both shipped tops, ``nb_top_obj`` and ``nb_top_twr``, are thin wrappers
 over ``nb_core``, which takes a ``Build`` parameter and a ``NumTrees``
@@ -34,8 +34,10 @@ nb_dec      32 cut algorithms, prescales, mask, veto, default decision and
             the output delay line
 nb_mdl      shadow model in SRAM macros, commit engine, epoch, model bus
 nb_csr      APB4 registers, interrupt causes and the interrupt
-nb_spy      capture ring and playback (not built in this release)
-nb_mon      rate counters (not built in this release)
+nb_spy      512-event capture ring in SRAM macros, AXI4-Stream readout,
+            playback into ``nb_lnk``
+nb_mon      per-algorithm rate counters over a window of orbits, with a
+            snapshot bank
 ==========  ===============================================================
 
 The wrappers ``nb_rst_sync``, ``nb_clk_gate`` and ``nb_ram_sp`` hold the
@@ -115,6 +117,24 @@ many cycles left as there are rows. Because the decision is taken before
 the first row is written, the active model is never left half updated by
 an abort.
 
+Spy and monitors
+----------------
+
+The spy writes each captured event's payload into 4 banks of
+``fakeram7_256x256`` at the read, all 1,024 bits in one cycle, and writes
+the decision, due vector, crossing, causes and link error bits into 3
+columns of ``fakeram7_256x32`` when the decision leaves ``nb_dec``. The
+causes and link error bits travel to that point in a short delay line
+inside the spy, and a 1-bit line marks which decisions belong to
+captured events. For playback the spy reads the next entry in the last
+cycle of each slot and presents it to ``nb_lnk`` in the read cycle, and
+hands the stored due vector to ``nb_dec`` through a small FIFO when the
+replayed event's scores arrive.
+
+The monitor sees window boundaries at the read and delays them by the
+read-to-decision latency, so every decision is counted in the window in
+which its event was read, without delaying the counters themselves.
+
 Storage
 -------
 
@@ -128,4 +148,7 @@ active model                           NumTrees x      flops in ``nb_tree``,
 alignment buffers                      4 per link      flops
 sine table                             256 x 16        flops, 8 read ports
 output delay line                      64 decisions    flops
+spy payload                            512 x 1024      8 ``fakeram7_256x256``
+spy decisions                          512 x 96        6 ``fakeram7_256x32``
+monitor counters and snapshots         2 x 66 x 32     flops
 =====================================  ==============  ========================

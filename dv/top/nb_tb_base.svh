@@ -28,10 +28,29 @@ localparam bit [11:0] RegLinkStatus = 12'h080;
 localparam bit [11:0] RegLinkErrors = 12'h090;
 localparam bit [11:0] RegPrescale = 12'h100;
 localparam bit [11:0] RegSine = 12'h400;
+localparam bit [11:0] RegMonWindow = 12'h800;
+localparam bit [11:0] RegMonSeq = 12'h804;
+localparam bit [11:0] RegMonEvents = 12'h808;
+localparam bit [11:0] RegMonErrors = 12'h80C;
+localparam bit [11:0] RegMonRaw = 12'h900;
+localparam bit [11:0] RegMonPass = 12'h980;
+localparam bit [11:0] RegSpyCtrl = 12'hA00;
+localparam bit [11:0] RegSpyStatus = 12'hA04;
+localparam bit [11:0] RegSpyFirst = 12'hA08;
+localparam bit [11:0] RegSpyStart = 12'hA0C;
+localparam bit [11:0] RegSpyLen = 12'hA10;
 
 localparam bit [31:0] CtrlEnable = 32'h1;
 localparam bit [31:0] CtrlResync = 32'h2;
 localparam bit [31:0] CtrlCommit = 32'h4;
+
+localparam bit [31:0] SpyArm = 32'h01;
+localparam bit [31:0] SpyStop = 32'h02;
+localparam bit [31:0] SpyStopOnError = 32'h04;
+localparam bit [31:0] SpyRead = 32'h08;
+localparam bit [31:0] SpyPlay = 32'h10;
+localparam int SpyDepth = 512;
+localparam int SpyBeats = 18;
 
 `include "nb_tb_bench.svh"
 
@@ -85,7 +104,29 @@ typedef struct {
   bit [7:0]  epoch;
   bit [71:0] score;
   bit        check_score;
+  bit        playback;
 } expect_t;
+
+// one captured event as the spy keeps it
+typedef struct {
+  longint      slot;
+  bit [1023:0] payload;
+  bit [11:0]   crossing;
+  bit [5:0]    cause;
+  bit [3:0]    link_error;
+  bit [7:0]    epoch;
+  bit          accept;
+  bit          error;
+  bit [31:0]   word;
+  bit [31:0]   due;
+} spy_entry_t;
+
+typedef struct {
+  bit [63:0] data;
+  bit        last;
+  int        entry;
+  int        beat;
+} spy_beat_t;
 
 typedef struct {
   bit          valid;
@@ -130,6 +171,14 @@ class nb_rng;
     value = next();
     return value[63:32];
   endfunction
+endclass
+
+// expected snapshot registers, from the model at the window end
+class nb_mon_snapshot;
+  longint  slot;
+  longint  change;
+  int      window_orbits;
+  int      value[bit [11:0]];
 endclass
 
 // one model, as rows in commit order

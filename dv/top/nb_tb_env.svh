@@ -42,7 +42,8 @@ class nb_env;
   bit               enabled;
   int               model_row;
   int               model_word;
-  bit [4:0]         cause_seen;
+  bit [7:0]         cause_seen;
+  bit [7:0]         int_enable;
 
   // slots and crossings as the reader numbers them
   bit               run_known;
@@ -83,6 +84,34 @@ class nb_env;
   int               total_errored;
   int               cause_count[6];
 
+  // spy
+  nb_rng            spy_rng;
+  int               spy_ready_percent;
+  bit               spy_capturing;
+  bit               spy_stop_on_error;
+  bit               spy_stopped;
+  spy_entry_t       spy_ring[$];
+  int               spy_total;
+  int               spy_start;
+  int               spy_len;
+  bit               spy_reading;
+  spy_beat_t        spy_beats[$];
+  int               spy_beats_checked;
+  bit               spy_hold;
+  bit [63:0]        spy_hold_data;
+  bit               spy_hold_last;
+  bit               play_active;
+  longint           play_first_slot;
+  spy_entry_t       play_queue[$];
+  longint           play_end_cycle;
+
+  // monitor windows as the reader sees them
+  int               mon_window;
+  int               mon_length;
+  int               mon_orbits;
+  nb_mon_snapshot   mon_snaps[$];
+  int               mon_cause_next;
+
   function new(virtual nb_top_if bus, int unsigned num_trees);
     longint unsigned seed;
     this.bus = bus;
@@ -91,6 +120,8 @@ class nb_env;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed);
+    spy_rng = new(seed + 1000);
+    spy_ready_percent = 100;
     apb = new(bus, rng);
     foreach (links[l]) links[l] = new(bus, l, rng);
     resync = new(bus);
@@ -157,6 +188,7 @@ class nb_env;
     model_row = 0;
     model_word = 0;
     cause_seen = 0;
+    int_enable = 0;
     run_known = 0;
     running = 0;
     restart_slot = -1;
@@ -179,6 +211,23 @@ class nb_env;
     events_read = 0;
     errored_read = 0;
     clean_from_slot = -1;
+    spy_capturing = 0;
+    spy_stop_on_error = 1;
+    spy_stopped = 0;
+    spy_ring.delete();
+    spy_total = 0;
+    spy_start = 0;
+    spy_len = 0;
+    spy_reading = 0;
+    spy_beats.delete();
+    spy_hold = 0;
+    play_active = 0;
+    play_queue.delete();
+    mon_window = 0;
+    mon_length = 0;
+    mon_orbits = 0;
+    mon_snaps.delete();
+    mon_cause_next = 0;
   endfunction
 
   // clock loop: drive in the low half, sample just after
@@ -208,6 +257,7 @@ class nb_env;
       bus.penable = 1'b0;
     end else apb.drive(cycle);
     foreach (links[l]) beats[l] = links[l].drive(cycle);
+    bus.spy_tready = spy_ready_percent >= 100 ? 1'b1 : spy_rng.chance(spy_ready_percent);
     rise = resync.drive(cycle);
     if (in_reset) return;
     if (rise) resync_event(cycle);
@@ -221,6 +271,7 @@ class nb_env;
       check(bus.pready !== 1'b1, "pready high in reset");
       check(bus.dec_valid !== 1'b1, "dec_valid_o high in reset");
       check(bus.irq !== 1'b1, "irq_o high in reset");
+      check(bus.spy_tvalid !== 1'b1, "spy_tvalid_o high in reset");
       return;
     end
     if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
@@ -230,6 +281,11 @@ class nb_env;
     if (run_known) slot_step();
     commit_step();
     board.step(cycle, decisions.sample(), out_delay);
+    spy_sample();
+    while (mon_cause_next < mon_snaps.size() && mon_snaps[mon_cause_next].change <= cycle) begin
+      cause_seen[IrqMonSnapshot] = 1;
+      mon_cause_next++;
+    end
   endfunction
 
   // reset
@@ -279,6 +335,9 @@ class nb_env;
     if (addr >= RegLinkErrors && addr < RegLinkErrors + 4 * TbLinks) return 1;
     if (addr >= RegPrescale && addr < RegPrescale + 128) return 1;
     if (addr >= RegSine && addr < RegSine + 1024) return 1;
+    if (addr >= RegMonWindow && addr <= RegMonErrors) return 1;
+    if (addr >= RegMonRaw && addr < RegMonPass + 128) return 1;
+    if (addr >= RegSpyCtrl && addr <= RegSpyLen) return 1;
     return 0;
   endfunction
 
@@ -295,6 +354,12 @@ class nb_env;
     if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
                                                  txn.data[12:0] > OrbitLenMax)) return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
+    if (txn.write && txn.addr == RegSpyCtrl) begin
+      if ((txn.data & (SpyRead | SpyPlay)) != 0 && (!spy_stopped || spy_reading || play_active))
+        return 1;
+      if ((txn.data & SpyPlay) != 0 && !running) return 1;
+      if ((txn.data & SpyArm) != 0 && (spy_reading || play_active)) return 1;
+    end
     return 0;
   endfunction
 
@@ -332,7 +397,12 @@ class nb_env;
         model_word = txn.data[3:0];
         model_row = txn.data[12:4];
       end
-      RegIntCause: cause_seen &= ~txn.data[4:0];
+      RegIntCause: cause_seen &= ~txn.data[7:0];
+      RegIntEnable: int_enable = txn.data[7:0];
+      RegMonWindow: mon_window = txn.data[15:0];
+      RegSpyStart: spy_start = txn.data[8:0];
+      RegSpyLen: spy_len = txn.data[9:0];
+      RegSpyCtrl: spy_control(txn);
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
@@ -475,7 +545,7 @@ class nb_env;
       slot = (cycle - base) / 4;
       open = window_open(slot);
       if (commit[v].pending && !commit[v].copying && cycle >= commit[v].pending_from && open &&
-          restart_slot < 0 && cycle >= commit[v].free_from &&
+          restart_slot < 0 && cycle >= commit[v].free_from && !play_active &&
           window_left(cycle) >= int'(num_rows) + 2) begin
         // the first row is written 2 cycles after the start
         commit[v].copying = 1;
@@ -496,9 +566,11 @@ class nb_env;
   function void slot_step();
     longint slot;
     bit     open;
+    bit     restart_now;
     if (cycle < base || (cycle - base) % 4 != 0) return;
     running = 1;
     slot = (cycle - base) / 4;
+    restart_now = restart_slot == slot;
     if (restart_slot == slot) begin
       anchor_slot = slot;
       anchor_crossing = 0;
@@ -507,6 +579,7 @@ class nb_env;
     if (anchor_slot == slot) cause_seen[IrqResync] = 1;
     crossing_history[slot] = crossing_at(slot);
     if (crossing_history.exists(slot - 64)) crossing_history.delete(slot - 64);
+    mon_slot(slot, restart_now);
     open = window_open(slot);
     if (window_prev && !open) begin
       foreach (commit[v]) if (commit[v].pending && !commit[v].copying) commit[v].aborts++;
@@ -548,6 +621,10 @@ class nb_env;
           item.last_beat = entries[l].end_cycle + 4 * refs[l].lead;
       end else cause[CauseMissing] = 1;
     end
+    if (play_active && !open) begin
+      if (slot >= play_first_slot) replay(slot);
+      return;
+    end
     if (open && !delivered) return;
     agree("event read");
     if (!model_valid || commit[0].copying) cause[CauseModel] = 1;
@@ -575,7 +652,33 @@ class nb_env;
     item.epoch = 8'(epoch);
     item.score = scores;
     item.check_score = cause == 0;
+    item.playback = 0;
     board.push(item);
+    if (spy_capturing) begin
+      spy_entry_t kept;
+      kept.slot = slot;
+      kept.payload = payload;
+      kept.crossing = item.crossing;
+      kept.cause = cause & 6'b111100;
+      kept.link_error = 0;
+      // the event cause says framing for a missing beat, and missing only for an absent record
+      for (int l = 0; l < TbLinks; l++) begin
+        if (!link_en[l]) continue;
+        kept.link_error[l] = !entries[l].valid || entries[l].cause != 0;
+        if (!entries[l].valid) kept.cause[CauseMissing] = 1;
+        else if (entries[l].cause[CauseFraming] || entries[l].cause[CauseMissing])
+          kept.cause[CauseFraming] = 1;
+      end
+      kept.epoch = item.epoch;
+      kept.accept = accept;
+      kept.error = error;
+      kept.word = word;
+      kept.due = due;
+      spy_ring.push_back(kept);
+      if (spy_ring.size() > SpyDepth) void'(spy_ring.pop_front());
+      spy_total++;
+      if (spy_stop_on_error && error) spy_capturing = 0;
+    end
     foreach (commit[v]) commit[v].free_from = cycle - 2 + LatencySpec + (v ? out_delay + 4 : 0);
   endfunction
 
@@ -715,11 +818,13 @@ class nb_env;
   // every cause against the testbench's own record, and the interrupt level with all enabled
   task check_causes();
     bit [31:0] value;
+    mon_settle();
     read(RegIntCause, value);
-    check(value[4:0] == cause_seen, $sformatf("INT_CAUSE 0x%02h, expected 0x%02h", value[4:0],
+    check(value[7:0] == cause_seen, $sformatf("INT_CAUSE 0x%02h, expected 0x%02h", value[7:0],
                                               cause_seen));
-    check(bus.irq === (cause_seen != 0), $sformatf("irq_o %b with causes 0x%02h", bus.irq,
-                                                   cause_seen));
+    check(bus.irq === ((cause_seen & int_enable) != 0),
+          $sformatf("irq_o %b with causes 0x%02h enabled 0x%02h", bus.irq, cause_seen,
+                    int_enable));
   endtask
 
   // a refused access, checked against the refusal rules by apb_done
@@ -732,5 +837,181 @@ class nb_env;
     check(expect_refusal(txn), $sformatf("access to 0x%03h is not a refusal case", addr));
     apb.push(txn);
     wait (txn.done);
+  endtask
+
+  // spy control writes that the block accepted
+  function void spy_control(nb_apb_txn txn);
+    spy_stop_on_error = txn.data[2];
+    if (run_known && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0) begin
+      int phase = int'((txn.done_cycle - base) % 4);
+      if (txn.done_cycle >= base && !(phase inside {1, 2}))
+        fail($sformatf("spy command 0x%02h completed in slot phase %0d, adjust the test",
+                       txn.data[4:0], phase));
+    end
+    if (txn.data & SpyArm) begin
+      spy_ring.delete();
+      spy_total = 0;
+      spy_capturing = 1;
+      spy_stopped = 0;
+    end
+    if (txn.data & SpyStop) spy_capturing = 0;
+    if (txn.data & SpyRead) begin
+      for (int j = 0; j < spy_len; j++) begin
+        int index = spy_index(j);
+        for (int k = 0; k < SpyBeats; k++) begin
+          spy_beat_t beat;
+          beat.data = spy_beat(spy_ring[index], k);
+          beat.last = k == SpyBeats - 1;
+          beat.entry = index;
+          beat.beat = k;
+          spy_beats.push_back(beat);
+        end
+      end
+      spy_reading = 1;
+    end
+    if (txn.data & SpyPlay) begin
+      play_queue.delete();
+      for (int j = 0; j < spy_len; j++) play_queue.push_back(spy_ring[spy_index(j)]);
+      play_first_slot = (txn.done_cycle - base) / 4 + 2;
+      play_active = 1;
+    end
+  endfunction
+
+  // position in the ring, from the oldest entry
+  function int spy_index(int j);
+    int index = spy_start + j;
+    if (index >= spy_ring.size() && spy_ring.size() < SpyDepth)
+      fail($sformatf("range start %0d length %0d runs past %0d entries, adjust the test",
+                     spy_start, spy_len, spy_ring.size()));
+    return index % SpyDepth;
+  endfunction
+
+  // cause bits in beat 16 run framing, missing, misaligned, late, resync, model
+  function bit [63:0] spy_beat(spy_entry_t entry, int k);
+    bit [63:0] beat;
+    if (k < 16) return entry.payload[64*k+:64];
+    if (k == 17) return {entry.due, entry.word};
+    beat = 0;
+    beat[11:0] = entry.crossing;
+    beat[16] = entry.cause[CauseFraming];
+    beat[17] = entry.cause[CauseMissing];
+    beat[18] = entry.cause[CauseMisaligned];
+    beat[19] = entry.cause[CauseLate];
+    beat[20] = entry.cause[CauseResync];
+    beat[21] = entry.cause[CauseModel];
+    beat[27:24] = entry.link_error;
+    beat[39:32] = entry.epoch;
+    beat[40] = entry.accept;
+    beat[41] = entry.error;
+    return beat;
+  endfunction
+
+  // readout beats in order, held while stalled
+  function void spy_sample();
+    bit        valid;
+    spy_beat_t expected;
+    valid = bus.spy_tvalid === 1'b1;
+    if (spy_hold)
+      check(valid && bus.spy_tdata === spy_hold_data && bus.spy_tlast === spy_hold_last,
+            "spy beat dropped or changed while spy_tready_i was low");
+    spy_hold = 0;
+    if (!valid) return;
+    if (bus.spy_tready !== 1'b1) begin
+      spy_hold = 1;
+      spy_hold_data = bus.spy_tdata;
+      spy_hold_last = bus.spy_tlast;
+      return;
+    end
+    if (spy_beats.size() == 0) begin
+      fail($sformatf("spy beat 0x%016h with no readout running", bus.spy_tdata));
+      return;
+    end
+    expected = spy_beats.pop_front();
+    spy_beats_checked++;
+    check(bus.spy_tdata === expected.data && bus.spy_tlast === expected.last,
+          $sformatf("spy entry %0d (slot %0d) beat %0d: seen 0x%016h last %b, expected 0x%016h last %b",
+                    expected.entry, spy_ring[expected.entry].slot, expected.beat, bus.spy_tdata,
+                    bus.spy_tlast, expected.data, expected.last));
+    if (spy_beats.size() == 0) begin
+      spy_reading = 0;
+      cause_seen[IrqSpyDone] = 1;
+    end
+  endfunction
+
+  // a replay slot: live records were taken and are dropped
+  function void replay(longint slot);
+    spy_entry_t entry;
+    expect_t    item;
+    entry = play_queue.pop_front();
+    item.slot = slot;
+    item.read_cycle = cycle;
+    item.due = cycle - 2 + LatencySpec + out_delay;
+    item.last_beat = -1;
+    item.crossing = 12'(crossing_at(slot));
+    item.word = entry.word;
+    item.accept = entry.accept;
+    item.error = entry.error;
+    item.epoch = 8'(nbm_epoch());
+    item.score = 0;
+    item.check_score = 0;
+    item.playback = 1;
+    board.push(item);
+    foreach (commit[v]) commit[v].free_from = cycle - 2 + LatencySpec + (v ? out_delay + 4 : 0);
+    if (play_queue.size() == 0) begin
+      play_active = 0;
+      play_end_cycle = cycle;
+      cause_seen[IrqSpyDone] = 1;
+    end
+  endfunction
+
+  // monitor windows: run start, restart, and every mon_length orbit starts
+  function void mon_slot(longint slot, bit restart_now);
+    if (slot == 0 && !restart_now) begin
+      mon_open();
+      return;
+    end
+    if (restart_now) begin
+      mon_close(slot);
+      mon_open();
+      return;
+    end
+    if (crossing_at(slot) != 0) return;
+    mon_orbits++;
+    if (mon_length != 0 && mon_orbits == mon_length) begin
+      mon_close(slot);
+      mon_open();
+    end
+  endfunction
+
+  function void mon_open();
+    mon_length = mon_window;
+    mon_orbits = 0;
+  endfunction
+
+  function void mon_close(longint slot);
+    nb_mon_snapshot snap;
+    if (mon_length == 0) return;
+    nbm_mon_window_end();
+    snap = new();
+    snap.slot = slot;
+    snap.change = cycle + LatencySpec - 1;
+    snap.window_orbits = mon_length;
+    snap.value[RegMonSeq] = nbm_mon_read(int'(RegMonSeq));
+    snap.value[RegMonEvents] = nbm_mon_read(int'(RegMonEvents));
+    snap.value[RegMonErrors] = nbm_mon_read(int'(RegMonErrors));
+    for (int a = 0; a < NumAlgos; a++) begin
+      snap.value[RegMonRaw+12'(4*a)] = nbm_mon_read(int'(RegMonRaw) + 4 * a);
+      snap.value[RegMonPass+12'(4*a)] = nbm_mon_read(int'(RegMonPass) + 4 * a);
+    end
+    mon_snaps.push_back(snap);
+  endfunction
+
+  // keep register reads away from a snapshot change
+  task mon_settle();
+    foreach (mon_snaps[i])
+      if (mon_snaps[i].change > cycle - 4 && mon_snaps[i].change < cycle + 8) begin
+        wait (cycle >= mon_snaps[i].change + 4);
+        return;
+      end
   endtask
 endclass

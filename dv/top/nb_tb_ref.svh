@@ -182,6 +182,7 @@ class nb_scoreboard;
   int      accepted;
   int      word_bits;
   int      vetoed;
+  int      replayed;
   int      rail_high;
   int      rail_low;
   bit      keep;
@@ -233,14 +234,15 @@ class nb_scoreboard;
         if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMin)) rail_low++;
       end
     if (seen.word !== item.word || seen.accept !== item.accept || seen.error !== item.error ||
-        seen.playback !== 1'b0 || seen.crossing !== item.crossing || seen.epoch !== item.epoch ||
-        (item.check_score && seen.score !== item.score))
+        seen.playback !== item.playback || seen.crossing !== item.crossing ||
+        seen.epoch !== item.epoch || (item.check_score && seen.score !== item.score))
       env.fail($sformatf({"slot %0d: seen word %08h accept %0d error %0d playback %0d ",
-                          "crossing %0d epoch %0d score %018h, expected %08h %0d %0d 0 %0d %0d ",
+                          "crossing %0d epoch %0d score %018h, expected %08h %0d %0d %0d %0d %0d ",
                           "%018h%s"}, item.slot, seen.word, seen.accept, seen.error,
                          seen.playback, seen.crossing, seen.epoch, seen.score, item.word,
-                         item.accept, item.error, item.crossing, item.epoch, item.score,
-                         item.check_score ? "" : ", score not compared"));
+                         item.accept, item.error, item.playback, item.crossing, item.epoch,
+                         item.score, item.check_score ? "" : ", score not compared"));
+    if (item.playback) replayed++;
     if (item.last_beat >= 0 && item.check_score) begin
       latency = int'(cycle - item.last_beat) - out_delay;
       if (histogram.exists(latency)) histogram[latency]++;

@@ -2,6 +2,10 @@ class nb_tests;
   nb_env           env;
   nb_model_builder builder;
   string           cases;
+  bit              apb_hold;
+  bit              mon_run;
+  int              mon_checked;
+  int              mon_early_checked;
 
   function new(nb_env env);
     this.env = env;
@@ -32,7 +36,7 @@ class nb_tests;
   endfunction
 
   task run(string name);
-    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2"})) begin
+    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -44,6 +48,8 @@ class nb_tests;
       "uc3_random": uc3_random();
       "uc5": uc5();
       "model_cause": model_cause();
+      "uc4": uc4();
+      "uc4_mon": uc4_mon();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
@@ -705,6 +711,359 @@ class nb_tests;
                         env.cause_count[CauseModel], expected_model));
     env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * 71,
               $sformatf("%0d events sent", env.sent_events));
+    check_latency();
+    counters_check();
+  endtask
+
+  // a write that completes in a chosen cycle, with the monitor reads held off
+  task command_at(bit [11:0] addr, bit [31:0] data, longint slot, int phase);
+    longint target;
+    target = env.base + 4 * slot + phase;
+    env.check(env.cycle < target - 12, $sformatf("command 0x%03h for slot %0d planned too late",
+                                                 addr, slot));
+    wait (env.cycle >= target - 12);
+    apb_hold = 1;
+    env.wait_apb_idle();
+    wait (env.cycle >= target - 2);
+    env.write(addr, data);
+    apb_hold = 0;
+    env.check(env.cycle == target, $sformatf("command 0x%03h completed in cycle %0d, planned %0d",
+                                             addr, env.cycle, target));
+  endtask
+
+  task read_free(bit [11:0] addr, output bit [31:0] data, output longint done);
+    wait (!apb_hold);
+    env.read(addr, data);
+    done = env.cycle;
+  endtask
+
+  // poll a status bit until it reads the wanted value
+  task poll(bit [11:0] addr, int bit_index, bit value, int limit, string what);
+    bit [31:0] data;
+    longint    start;
+    start = env.cycle;
+    forever begin
+      wait (!apb_hold);
+      env.read(addr, data);
+      if (data[bit_index] == value) break;
+      if (env.cycle > start + limit) begin
+        env.fail($sformatf("%s: bit %0d of 0x%03h still %0d after %0d cycles", what, bit_index,
+                           addr, data[bit_index], limit));
+        break;
+      end
+      env.wait_cycles(4);
+    end
+    env.checks++;
+  endtask
+
+  // every snapshot register after each window end, against the model's snapshot
+  task mon_checker();
+    int index;
+    index = 0;
+    while (mon_run) begin
+      nb_mon_snapshot snap;
+      bit [31:0]      data;
+      longint         done;
+      int             seq_before;
+      if (env.mon_snaps.size() <= index) begin
+        env.wait_cycles(1);
+        continue;
+      end
+      snap = env.mon_snaps[index];
+      seq_before = (snap.value[RegMonSeq] + 65535) % 65536;
+      if (env.cycle + 8 < snap.change) begin
+        read_free(RegMonSeq, data, done);
+        if (done + 3 <= snap.change) begin
+          env.check(data[15:0] == 16'(seq_before),
+                    $sformatf("MON_SEQ 0x%04h before the snapshot of slot %0d, expected 0x%04h",
+                              data[15:0], snap.slot, seq_before));
+          mon_early_checked++;
+        end
+      end
+      wait (env.cycle >= snap.change + 3);
+      foreach (snap.value[addr]) begin
+        read_free(addr, data, done);
+        env.check(data == snap.value[addr],
+                  $sformatf("snapshot of slot %0d (window of %0d orbits): 0x%03h reads 0x%08h, model 0x%08h",
+                            snap.slot, snap.window_orbits, addr, data, snap.value[addr]));
+      end
+      read_free(RegMonSeq, data, done);
+      env.check(data == snap.value[RegMonSeq], $sformatf("MON_SEQ 0x%08h after the snapshot reads",
+                                                         data));
+      if (env.mon_snaps.size() > index + 1)
+        env.check(done + 3 <= env.mon_snaps[index+1].change,
+                  $sformatf("snapshot of slot %0d read too late to compare, adjust the test",
+                            snap.slot));
+      mon_checked++;
+      index++;
+    end
+  endtask
+
+  function void fault_at(longint slot, int link, fault_e kind);
+    link = link % TbLinks;
+    env.faults[4*slot+link] = kind;
+    if (kind == FaultLate) env.faults[4*(slot+1)+link] = FaultAbsent;
+  endfunction
+
+  // one row at a time so that the monitor reads are not held up
+  task load_model_paced(nb_ensemble model);
+    int last_row;
+    last_row = -2;
+    foreach (model.rows[i]) begin
+      wait (!apb_hold);
+      if (model.rows[i] != last_row + 1) env.post(RegModelAddr, 32'(model.rows[i] << 4));
+      for (int w = 0; w < 16; w++) env.post(RegModelData, model.data[i][32*w+:32]);
+      last_row = model.rows[i];
+      env.wait_apb_idle();
+    end
+  endtask
+
+  task spy_stopped_wait(int limit, string what);
+    poll(RegSpyStatus, 1, 1, limit, what);
+    env.spy_stopped = 1;
+    env.cause_seen[IrqSpyStopped] = 1;
+  endtask
+
+  // stream a range out and wait for its last beat
+  task spy_readout(int start, int length, int ready_percent);
+    longint limit;
+    env.write(RegSpyStart, start);
+    env.write(RegSpyLen, length);
+    env.read_check(RegSpyStart, start, 32'h1FF, "SPY_START");
+    env.read_check(RegSpyLen, length, 32'h3FF, "SPY_LEN");
+    env.spy_ready_percent = ready_percent;
+    env.write(RegSpyCtrl, SpyRead | (env.spy_stop_on_error ? SpyStopOnError : 0));
+    env.check(env.spy_reading, "readout was refused");
+    env.read_check(RegSpyStatus, 32'h6, 32'hF, "SPY_STATUS while reading");
+    limit = env.cycle + 40 + 200 * SpyBeats * length / ready_percent;
+    while (env.spy_beats.size() != 0 && env.cycle < limit) env.wait_cycles(1);
+    env.check(env.spy_beats.size() == 0, $sformatf("%0d readout beats missing",
+                                                   env.spy_beats.size()));
+    env.spy_ready_percent = 100;
+    poll(RegSpyStatus, 2, 0, 100, "readout end");
+    env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the readout");
+    env.write(RegIntCause, 32'h80);
+  endtask
+
+  // spy status bits 3:0 and the entry count
+  task spy_status_check(bit [3:0] flags, string what);
+    int entries;
+    entries = env.spy_ring.size();
+    env.read_check(RegSpyStatus, 32'(entries) << 16 | 32'(flags), 32'h03FF_000F, what);
+  endtask
+
+  // use case 4: capture, readout and playback, with a commit held back by the playback
+  task uc4();
+    int          orbit_slots = 400;
+    longint      arm_orbit;
+    longint      play_orbit;
+    longint      soe_fault;
+    bit [31:0]   data;
+    int          errored_in_range;
+    int          aborts_before;
+    int          dones_before;
+    int          entries;
+    int          leads[4] = '{0, 1, 0, 2};
+    reset_block(0);
+
+    // nothing captured yet
+    env.read_check(RegSpyCtrl, SpyStopOnError, 32'h1F, "SPY_CTRL after reset");
+    env.read_check(RegSpyStatus, 0, 32'h03FF_000F, "SPY_STATUS after reset");
+    env.refused(1, RegSpyCtrl, SpyRead | SpyStopOnError);
+    env.refused(1, RegSpyCtrl, SpyPlay | SpyStopOnError);
+
+    timing(orbit_slots, 0, 80, 7, LinkEnAll);
+    env.load_sine();
+    decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.write(RegMonWindow, 1);
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"));
+    env.lead = leads;
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = 60 * orbit_slots;
+
+    // link faults: the first falls out of the ring when it wraps, the others stay in it
+    arm_orbit = 8;
+    fault_at(arm_orbit * orbit_slots + 150, 0, FaultMisalign);
+    fault_at(arm_orbit * orbit_slots + 300, 1, FaultSkipBeat);
+    fault_at((arm_orbit + 1) * orbit_slots + 120, 2, FaultAbsent);
+    fault_at((arm_orbit + 1) * orbit_slots + 200, 3, FaultLate);
+    fault_at((arm_orbit + 1) * orbit_slots + 250, 0, FaultBeatId);
+
+    env.start_run(0, 1);
+    mon_run = 1;
+    fork
+      mon_checker();
+    join_none
+    while (env.commit[0].dones != 1) env.wait_cycles(1);
+    load_model_paced(case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_2.hex"));
+
+    // capture across a ring wrap, stopped by SPY_CTRL.STOP
+    command_at(RegSpyCtrl, SpyArm, arm_orbit * orbit_slots + 100, 2);
+    env.read_check(RegSpyFirst, 0, 32'h1FF, "SPY_FIRST after the first arm");
+    env.read_check(RegSpyCtrl, 0, 32'h1F, "SPY_CTRL with STOP_ON_ERROR cleared");
+    env.read_check(RegSpyStatus, 32'h1, 32'hF, "SPY_STATUS while capturing");
+    env.refused(1, RegSpyCtrl, SpyRead);
+    env.refused(1, RegSpyCtrl, SpyPlay);
+    command_at(RegSpyCtrl, SpyStop, (arm_orbit + 1) * orbit_slots + 360, 2);
+    spy_stopped_wait(400, "capture stop");
+    $display("cycle %0d: capture stopped, %0d events captured, %0d kept", env.cycle,
+             env.spy_total, env.spy_ring.size());
+    env.check(env.spy_total > SpyDepth, $sformatf("only %0d events captured", env.spy_total));
+    spy_status_check(4'h2, "SPY_STATUS after the stop");
+    env.read_check(RegSpyFirst, (env.spy_total - SpyDepth) % SpyDepth, 32'h1FF,
+                   "SPY_FIRST after the ring wrapped");
+    env.read_check(RegIntCause, 32'h40, 32'hC0, "SPY_STOPPED");
+    env.write(RegIntCause, 32'h40);
+
+    // every entry with random backpressure, with refusals while it streams
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, SpyDepth);
+    env.spy_ready_percent = 60;
+    env.write(RegSpyCtrl, SpyRead);
+    env.check(env.spy_reading, "readout was refused");
+    env.wait_cycles(50);
+    env.refused(1, RegSpyCtrl, SpyArm);
+    env.refused(1, RegSpyCtrl, SpyRead);
+    env.refused(1, RegSpyCtrl, SpyPlay);
+    spy_status_check(4'h6, "SPY_STATUS while reading");
+    while (env.spy_beats.size() != 0 && env.cycle < env.watchdog) env.wait_cycles(1);
+    env.spy_ready_percent = 100;
+    poll(RegSpyStatus, 2, 0, 100, "readout end");
+    env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the readout");
+    env.write(RegIntCause, 32'h80);
+    // a range that wraps around the ring
+    spy_readout(SpyDepth - 12, 30, 30);
+
+    // commit pending, then a playback across the next quiet window
+    for (int j = 300; j < 500; j++) if (env.spy_ring[j].error) errored_in_range++;
+    env.check(errored_in_range != 0, "no errored event in the playback range");
+    play_orbit = (env.cycle - env.base) / (4 * orbit_slots) + 2;
+    env.write(RegSpyStart, 300);
+    env.write(RegSpyLen, 200);
+    aborts_before = env.commit[0].aborts;
+    dones_before = env.commit[0].dones;
+    command_at(RegCtrl, CtrlEnable | CtrlCommit, play_orbit * orbit_slots + 290, 2);
+    command_at(RegSpyCtrl, SpyPlay, play_orbit * orbit_slots + 298, 2);
+    env.check(env.play_active, "playback was refused");
+    spy_status_check(4'hA, "SPY_STATUS while playing");
+    env.refused(1, RegSpyCtrl, SpyArm);
+    env.refused(1, RegSpyCtrl, SpyRead);
+    while (env.play_active) env.wait_cycles(1);
+    $display("cycle %0d: playback read its last entry", env.cycle);
+    poll(RegSpyStatus, 3, 0, 100, "playback end");
+    env.check(env.commit[0].pending && env.commit[0].dones == dones_before,
+              "commit did not wait for the playback");
+    env.check(env.commit[0].aborts == aborts_before + 1,
+              $sformatf("%0d aborts during the playback", env.commit[0].aborts - aborts_before));
+    env.read_check(RegIntCause, 32'h82, 32'h82, "SPY_DONE and COMMIT_ABORT after the playback");
+    env.check_status();
+    while (env.commit[0].dones == dones_before) env.wait_cycles(1);
+    env.check(env.cycle > env.play_end_cycle + 4 * (orbit_slots - 200),
+              "commit completed in the window of the playback");
+    env.check_status();
+
+    // second capture, ended by STOP_ON_ERROR
+    soe_fault = (play_orbit + 2) * orbit_slots + 260;
+    fault_at(soe_fault, 1, FaultMisalign);
+    command_at(RegSpyCtrl, SpyArm | SpyStopOnError, (play_orbit + 2) * orbit_slots + 150, 2);
+    env.read_check(RegSpyCtrl, SpyStopOnError, 32'h1F, "SPY_CTRL with STOP_ON_ERROR set");
+    spy_stopped_wait(int'(env.base + 4 * soe_fault - env.cycle) + 400, "stop on error");
+    entries = env.spy_ring.size();
+    env.check(entries == 110 && env.spy_ring[entries-1].slot == soe_fault &&
+              env.spy_ring[entries-1].error, $sformatf("%0d entries, last from slot %0d",
+                                                       entries, env.spy_ring[entries-1].slot));
+    spy_status_check(4'h2, "SPY_STATUS after the stop on error");
+    env.read(RegSpyFirst, data);
+    $display("SPY_FIRST %0d after the second arm, not compared", data[8:0]);
+    spy_readout(0, entries, 50);
+    // replay the last entries, the errored one among them
+    play_orbit = (env.cycle - env.base) / (4 * orbit_slots) + 1;
+    env.last_slot = play_orbit * orbit_slots + 300;
+    env.write(RegSpyStart, entries - 8);
+    env.write(RegSpyLen, 8);
+    command_at(RegSpyCtrl, SpyPlay | SpyStopOnError, play_orbit * orbit_slots + 200, 1);
+    while (env.play_active) env.wait_cycles(1);
+    poll(RegSpyStatus, 3, 0, 100, "second playback end");
+
+    mon_run = 0;
+    env.stop_run();
+    env.drain();
+    print_summary();
+    $display("%0d replayed decisions, %0d spy beats, %0d snapshots compared (%0d checked early)",
+             env.board.replayed, env.spy_beats_checked, mon_checked, mon_early_checked);
+    env.check(env.board.replayed == 208, $sformatf("%0d replayed decisions", env.board.replayed));
+    env.check(env.spy_beats_checked == SpyBeats * (SpyDepth + 30 + entries),
+              $sformatf("%0d spy beats", env.spy_beats_checked));
+    env.check(mon_checked >= int'(env.mon_snaps.size()) - 1 && mon_checked > 10,
+              $sformatf("%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
+    check_latency();
+    counters_check();
+  endtask
+
+  // monitor windows of 1 and 2 orbits, a restart in mid-window, faults on every link
+  task uc4_mon();
+    int     orbit_slots = 200;
+    longint restart;
+    int     injected;
+    reset_block(0);
+    env.read_check(RegMonWindow, 0, 32'hFFFF, "MON_WINDOW after reset");
+    timing(orbit_slots, 100, 80, 0, LinkEnAll);
+    env.load_sine();
+    decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.write(RegMonWindow, 1);
+    env.load_model(case_model("ens_rand_3.hex"));
+    env.lead = '{1, 0, 0, 2};
+    env.send_links = 4'hF;
+    env.first_slot = 4;
+    restart = 9 * orbit_slots + 60;
+    env.last_slot = restart + 3 * orbit_slots + 150;
+    for (longint slot = 8; slot < env.last_slot - 20; slot++) begin
+      fault_e kinds[4] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate};
+      int crossing;
+      crossing = int'(slot < restart ? slot % orbit_slots : (slot - restart) % orbit_slots);
+      if (!(crossing inside {[2 : 96], [182 : 196]})) continue;
+      if (slot > restart - 10 && slot < restart + 10) continue;
+      if (!env.rng.chance(2)) continue;
+      fault_at(slot, env.rng.below(4), kinds[env.rng.below(4)]);
+      slot++;
+      injected++;
+    end
+    env.start_run(0, 1);
+    mon_run = 1;
+    fork
+      mon_checker();
+    join_none
+
+    // two-orbit windows from the window that starts at orbit 5
+    wait (env.cycle >= env.base + 4 * (4 * orbit_slots + 50));
+    env.write(RegMonWindow, 2);
+
+    // a CTRL.RESYNC restart ends the window that started at orbit 9 after 60 slots
+    env.upstream_restarts.push_back(restart);
+    command_at(RegCtrl, CtrlEnable | CtrlResync, restart - 5, 1);
+    env.check(env.restart_slot == restart, $sformatf("CTRL.RESYNC restart at slot %0d",
+                                                     env.restart_slot));
+    wait (env.cycle >= env.base + 4 * (restart + orbit_slots + 50));
+    env.write(RegMonWindow, 1);
+
+    wait (env.cycle >= env.base + 4 * (env.last_slot - 10));
+    mon_run = 0;
+    env.stop_run();
+    env.drain();
+    print_summary();
+    $display("%0d faults injected, %0d snapshots taken, %0d compared (%0d checked early)",
+             injected, env.mon_snaps.size(), mon_checked, mon_early_checked);
+    foreach (env.mon_snaps[i])
+      $display("  snapshot %0d: window ended at slot %0d, %0d orbits, %0d events, %0d errored", i,
+               env.mon_snaps[i].slot, env.mon_snaps[i].window_orbits,
+               env.mon_snaps[i].value[RegMonEvents], env.mon_snaps[i].value[RegMonErrors]);
+    env.check(env.mon_snaps.size() == 10, $sformatf("%0d snapshots", env.mon_snaps.size()));
+    env.check(mon_checked == env.mon_snaps.size(), $sformatf("%0d of %0d snapshots compared",
+                                                             mon_checked, env.mon_snaps.size()));
+    env.check(env.errored_read != 0, "no errored event");
     check_latency();
     counters_check();
   endtask

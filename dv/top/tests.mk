@@ -5,3 +5,5 @@ TOP_TESTS += top:uc3
 TOP_TESTS += top:uc3_random
 TOP_TESTS += top:uc5
 TOP_TESTS += top:model_cause
+TOP_TESTS += top:uc4
+TOP_TESTS += top:uc4_mon

@@ -1,3 +1,4 @@
 TOP_TESTS += top_twr:uc1
 TOP_TESTS += top_twr:directed
 TOP_TESTS += top_twr:uc2
+TOP_TESTS += top_twr:uc4

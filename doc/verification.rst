@@ -1,0 +1,86 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model,
+written in C from the interface specification and called over DPI by
+every testbench that needs expected values. Testbenches are plain
+SystemVerilog classes. Every test uses fixed seeds, has a cycle watchdog,
+counts its checks and fails if it checked nothing. Assertions are on in
+every run (``verilator --assert``).
+
+Reference model
+---------------
+
+The model (``dv/model``) computes the features, tree leaves, class scores
+with exact accumulation and one saturation, cut algorithms, prescales and
+due vectors, mask and veto, default decisions, epochs and the monitor
+counts. It has no notion of time: the testbenches decide when a commit
+takes effect and which slot an event is read in, from the rules of the
+specification. Its own self-test checks hand-worked cases of the
+specification (``unit/model:selftest``).
+
+Test inputs are made by the project: random ensembles from
+``dv/tests/gen_ensemble.py`` and one ensemble fitted in NumPy to
+Gaussian-mixture events by ``dv/tests/fit_ensemble.py``. Both write into
+``dv/tests/cases``.
+
+Test plan
+---------
+
+=====================  ===============================================================
+Bench                  What it checks
+=====================  ===============================================================
+``unit/lnk``           framing faults, lead lock and relock, orbit wrap at 3,561 with
+                       leads 0 to 3, resync with early links and traffic across the
+                       restart, an ambiguous crossing ID across a restart, a wrong ID
+                       matching a waiting slot, faults on every link, the quiet window,
+                       reset in traffic and at each of the 4 phases, playback hook
+``unit/mdl``           commit start conditions, a request in the last cycle before a
+                       window, aborts and retries, exact and short windows, refusals,
+                       261 rows in order within 300 cycles, epoch wrap, reset in a copy
+``unit/csr``           every register's reset value and access type, causes and the
+                       interrupt, refusals, MODEL_DATA, an access in the first cycle
+                       after reset
+``unit/sort``          ties in every position, all 16 equal, random events
+``unit/feat``          delta-phi -2,048 and 2,047, deltaR squared and HT saturation,
+                       HT threshold equality, phi on the quadrant edges, missing HT
+                       saturation, table writes, random events at full rate, tower
+``unit/tree``,         4 distinct trees per engine at 8, 32 and 128 trees, features
+``unit/tree32``,       equal to thresholds, indices 0 and 63, models written between
+``unit/tree128``       events, full rate and gaps, reset
+``unit/acc``,          saturation at both ends, the mixed-sign review case, random
+``unit/acc_twr``       leaves, both builds
+``unit/dec``           prescales 0, 1, 2 and 2^24-1, prescale writes, mask and veto,
+                       errored and replayed events, output delay 0, 1, 37 and 63
+``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
+                       saturation, registers
+``unit/spy``           capture with and without wrap, stops with decisions in flight,
+                       readout with backpressure, playback, refusals, reset
+``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
+                       cases, events during a copy, spy and monitors
+``top_twr``            use cases 1 and 2 of the tower build, directed corner cases
+=====================  ===============================================================
+
+The top-level scoreboard checks every decision at its exact cycle, L plus
+``OUT_DELAY`` cycles after the last beat, against the model, and fails on
+any decision that is missing, extra or late. The latency histogram must
+have one bin.
+
+Planted test bugs
+-----------------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults on
+RTL lines drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
+source, in turn from each unit and alternately from control and datapath
+logic, each with the first applicable operator of a fixed list. Each is
+applied to a copy of the repository and the tests of its unit bench are
+run against it. ``make mutants`` fails on a survivor that is not waived
+in ``dv/mutants/waived.tsv``, on a row that does not build and on a
+wall-clock time-out. The table was committed before its first run.
+
+Proofs and coverage
+-------------------
+
+The proofs are described in the formal verification document and run by
+``make formal``. Code coverage is measured by ``dv/coverage.sh`` and
+described in the coverage document.
