@@ -16,11 +16,11 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci lint elab test test-unit test-top formal mutants synth pnr clean help
+.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr clean help
 all: lint elab test
 
 # the test command of the README
-ci: lint elab test
+ci: lint elab test formal mutants coverage
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"
@@ -28,6 +28,7 @@ help:
 	@echo "make test   unit and top-level tests"
 	@echo "make formal  symbiyosys proofs at small sizes"
 	@echo "make mutants  planted test bugs against their tests"
+	@echo "make coverage  line and branch coverage over every test"
 	@echo "make synth  full-size synthesis (outside CI)"
 	@echo "make pnr    place and route by unit (outside CI)"
 
@@ -60,6 +61,10 @@ test-top:
 # proofs at small sizes
 formal:
 	$(ROOT)/formal/run.sh $(BUILD_DIR)/formal
+
+# line and branch coverage of the rtl over every test
+coverage:
+	$(ROOT)/dv/coverage.sh $(BUILD_DIR)/coverage
 
 # planted test bugs
 mutants:

@@ -39,10 +39,12 @@ build_bench() {
   local t0
   t0=$(date +%s)
   mkdir -p "$dir"
+  local copt=${TEST_COPT:--O0}
+  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --timescale 1ns/1ps -O2 -j 2 --coverage-line --coverage-user \
-      -I"$root/rtl" -I"$root/dv/$bench" \
-      -CFLAGS "-O2 -I$root/dv/model" -Mdir "$dir/obj" -o sim \
+      -I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench" \
+      -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
       -f "$root/dv/$bench/bench.f" >"$dir/build.log" 2>&1; then
     echo "built $bench in $(($(date +%s) - t0)) s"
   else

@@ -26,9 +26,12 @@ build_bench() {
     fi
     return
   fi
+  # testbench coroutines compile slowly when optimized, so benches build at -O0 unless they ask
+  local copt=${TEST_COPT:--O0}
+  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --timescale 1ns/1ps -O2 -j 2 -I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench" \
-      -CFLAGS "-O2 -I$root/dv/model" -Mdir "$dir/obj" -o sim \
+      -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
       -f "$root/dv/$bench/bench.f" >"$dir/build.log" 2>&1; then
     echo "built $bench"
   else
