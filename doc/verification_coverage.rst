@@ -20,8 +20,8 @@ With ``--report`` the script neither builds nor runs anything, so its
 result says nothing about the tests, which must be taken from the run
 that wrote the data. ``JOBS`` sets the number of benches built and tests run at a time (4 by
 default) and ``TEST_TIMEOUT`` the limit of one test in seconds (1200 by
-default). Each bench is compiled with ``-j 2``. There is no ``make``
-target for coverage yet.
+default). Each bench is compiled with ``-j 2``. ``make coverage`` runs
+the script on every test and is part of ``make ci``.
 
 Metrics
 -------

@@ -17,19 +17,7 @@ run_row() {
   cp -r "$root/rtl" "$root/dv" "$copy/"
   rm -rf "$copy/dv/mutants"
   # the drawn line, or the nearest line with the same text if edits above it moved it
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-matches = [i for i, text in enumerate(lines) if text.strip() == old]
-if not matches:
-    sys.exit(1)
-index = min(matches, key=lambda i: abs(i - (number - 1)))
-indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-lines[index] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "ERROR $id line gone ($file:$line)"
     return
   fi
@@ -44,10 +32,10 @@ PY
   TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=2 "$copy/dv/run_tests.sh" "$copy/build" $specs >"$log" 2>&1
   if grep -q "^BUILD FAILED" "$log"; then
     echo "ERROR $id does not build"
+  elif grep "^FAIL " "$log" | grep -qv "rc=124"; then
+    echo "KILLED $id by $(grep '^FAIL ' "$log" | grep -v 'rc=124' | head -1 | cut -d' ' -f2)"
   elif grep -q "^FAIL .*rc=124" "$log"; then
     echo "ERROR $id wall-clock time-out, no kill"
-  elif grep -q "^FAIL " "$log"; then
-    echo "KILLED $id by $(grep -m1 '^FAIL ' "$log" | cut -d' ' -f2)"
   elif grep -q "^PASS " "$log"; then
     echo "SURVIVED $id ($file:$line) against every test of $test"
   else
@@ -74,5 +62,11 @@ while read -r status id _; do
     survived=$((survived + 1))
   fi
 done <<<"$results"
-echo "mutants: $killed killed, $survived survived unwaived, $errors errors"
+rows=$(grep -v '^#' "$table" | tail -n +2 | grep -c .)
+reported=$(grep -c -E '^(KILLED|SURVIVED|ERROR) ' <<<"$results" || true)
+echo "mutants: $rows rows, $killed killed, $survived survived unwaived, $errors errors"
+if [ "$reported" -ne "$rows" ] || [ "$rows" -eq 0 ]; then
+  echo "mutants: $reported of $rows rows gave a result"
+  exit 1
+fi
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
