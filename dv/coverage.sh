@@ -39,6 +39,8 @@ build_bench() {
   local t0
   t0=$(date +%s)
   mkdir -p "$dir"
+  # a failed build must not leave an older binary to be run
+  rm -f "$dir/obj/sim"
   local copt=${TEST_COPT:--O0}
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \

@@ -17,6 +17,8 @@ build_bench() {
   local bench=$1
   local dir="$out/${bench//\//_}"
   mkdir -p "$dir"
+  # a failed build must not leave an older binary to be run
+  rm -f "$dir/obj/sim"
   if [ -x "$root/dv/$bench/build.sh" ]; then
     if "$root/dv/$bench/build.sh" "$dir/obj" >"$dir/build.log" 2>&1; then
       echo "built $bench"

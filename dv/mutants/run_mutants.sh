@@ -5,6 +5,7 @@ out=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
+equivalent="$root/dv/mutants/equivalent.tsv"
 jobs=${MUTANT_JOBS:-4}
 [ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
 rm -rf "$out"
@@ -22,6 +23,11 @@ run_row() {
     return
   fi
   local log="$copy/run.log"
+  # a faulty line that the project's own elaboration refuses does not build
+  if ! (cd "$copy" && slang -q -Irtl -f rtl/nb_obj.f --top nb_top_obj >"$copy/slang.log" 2>&1); then
+    echo "ERROR $id does not build (slang, see $copy/slang.log)"
+    return
+  fi
   local specs=$test
   if [ "${test#*:}" = "$test" ]; then
     specs=$(sed -n 's/^UNIT_TESTS += //p' "$copy/dv/$test/tests.mk")
@@ -58,10 +64,17 @@ while read -r status id _; do
   [ "$status" = SURVIVED ] || continue
   if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
     echo "waived survivor $id: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waived")"
+  elif [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id" \
+      && "$root/dv/mutants/prove_equivalent.sh" "$id" "$out/equivalence"; then
+    echo "survivor $id proved equivalent: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent")"
   else
     survived=$((survived + 1))
   fi
 done <<<"$results"
+if [ -f "$waived" ] && [ "$(grep -c . "$waived")" -gt 2 ]; then
+  echo "mutants: more than two survivors are waived"
+  exit 1
+fi
 rows=$(grep -v '^#' "$table" | tail -n +2 | grep -c .)
 reported=$(grep -c -E '^(KILLED|SURVIVED|ERROR) ' <<<"$results" || true)
 echo "mutants: $rows rows, $killed killed, $survived survived unwaived, $errors errors"

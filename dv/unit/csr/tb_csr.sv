@@ -66,6 +66,30 @@ module tb_csr
   logic model_valid, copying, pending, commit_done, commit_abort;
   logic [15:0] abort_count;
 
+  // monitor and spy register port, answered by a responder of the bench
+  logic        ext_req;
+  logic        ext_write;
+  logic [11:0] ext_addr;
+  logic [31:0] ext_wdata;
+  logic [31:0] ext_rdata;
+  logic        ext_err;
+  int unsigned ext_seen;
+  logic [11:0] ext_last_addr;
+  logic        ext_last_write;
+  logic [31:0] ext_last_wdata;
+
+  assign ext_rdata = {20'hA5C3E, ext_addr};
+  assign ext_err   = ext_addr >= 12'hC00;
+
+  always @(posedge clk) begin
+    if (ext_req) begin
+      ext_seen++;
+      ext_last_addr  <= ext_addr;
+      ext_last_write <= ext_write;
+      ext_last_wdata <= ext_wdata;
+    end
+  end
+
   nb_csr #(
       .Build   (Build),
       .NumTrees(NumTrees)
@@ -131,12 +155,12 @@ module tb_csr
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
       .abort_count_i      (abort_count),
-      .ext_req_o          (),
-      .ext_write_o        (),
-      .ext_addr_o         (),
-      .ext_wdata_o        (),
-      .ext_rdata_i        ('0),
-      .ext_err_i          (1'b1),
+      .ext_req_o          (ext_req),
+      .ext_write_o        (ext_write),
+      .ext_addr_o         (ext_addr),
+      .ext_wdata_o        (ext_wdata),
+      .ext_rdata_i        (ext_rdata),
+      .ext_err_i          (ext_err),
       .mon_snapshot_i     (1'b0),
       .spy_stopped_i      (1'b0),
       .spy_done_i         (1'b0)
@@ -349,6 +373,30 @@ module tb_csr
     wr('h024, 301, 1);
     wr('h024, 300);
     rd('h024, 300);
+  endtask
+
+  // accesses at 0x800 and above go to the register port, which answers in the same cycle
+  task automatic test_ext();
+    int unsigned addrs[$] = '{'h800, 'h804, 'h9FC, 'hA00, 'hA10, 'hBFC, 'hC00, 'hFFC};
+    int unsigned seen_before;
+    foreach (addrs[i]) begin
+      bit refused = addrs[i] >= 'hC00;
+      logic [31:0] value = 32'h1234_0000 | addrs[i];
+      seen_before = ext_seen;
+      wr(addrs[i], value, refused);
+      check(ext_seen == seen_before + 1, $sformatf("write 0x%03x: one register port request", addrs[i]));
+      check(ext_last_addr == 12'(addrs[i]) && ext_last_write && ext_last_wdata == value,
+            $sformatf("write 0x%03x: address, direction and data at the port", addrs[i]));
+      seen_before = ext_seen;
+      rd(addrs[i], refused ? 32'h0 : {20'hA5C3E, 12'(addrs[i])}, refused);
+      check(ext_seen == seen_before + 1, $sformatf("read 0x%03x: one register port request", addrs[i]));
+      check(ext_last_addr == 12'(addrs[i]) && !ext_last_write,
+            $sformatf("read 0x%03x: address and direction at the port", addrs[i]));
+    end
+    seen_before = ext_seen;
+    foreach (regs[i]) rd(regs[i].addr, regs[i].reset);
+    rd('h3FC, 0, 1);
+    check(ext_seen == seen_before, "no register port request below 0x800");
   endtask
 
   task automatic test_unmapped();
@@ -649,6 +697,7 @@ module tb_csr
       "reset_values": test_reset_values();
       "access": test_access();
       "unmapped": test_unmapped();
+      "ext": test_ext();
       "interrupts": test_interrupts();
       "model_data": test_model_data();
       "pulses": test_pulses();

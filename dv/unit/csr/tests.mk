@@ -6,3 +6,4 @@ UNIT_TESTS += unit/csr:model_data
 UNIT_TESTS += unit/csr:pulses
 UNIT_TESTS += unit/csr:first_cycle
 UNIT_TESTS += unit/csr:reset_access
+UNIT_TESTS += unit/csr:ext
