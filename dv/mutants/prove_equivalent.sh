@@ -42,6 +42,9 @@ read_slang -D SYNTHESIS -I $work/gate $(sed "s|^rtl/|$work/gate/|" "$root/rtl/nb
 prep -top $top
 async2sync
 
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 5
