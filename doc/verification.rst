@@ -75,8 +75,31 @@ source, in turn from each unit and alternately from control and datapath
 logic, each with the first applicable operator of a fixed list. Each is
 applied to a copy of the repository and the tests of its unit bench are
 run against it. ``make mutants`` fails on a survivor that is not waived
-in ``dv/mutants/waived.tsv``, on a row that does not build and on a
-wall-clock time-out. The table was committed before its first run.
+in ``dv/mutants/waived.tsv`` or proved equivalent, on a row that does
+not build and on a wall-clock time-out. The table was committed before
+its first run.
+
+A survivor listed in ``dv/mutants/equivalent.tsv`` is proved equivalent
+to the product by ``dv/mutants/prove_equivalent.sh``, which runs eqy on
+the unit (or the module named in the list) with the fault applied, in
+every run. At most two survivors may be waived, each with its reason.
+
+=====  ===========================================================  ============
+Row    Outcome                                                      Evidence
+=====  ===========================================================  ============
+12     survives; waived (the fault is unobservable while             reason in
+       ``CTRL.ENABLE`` is 0 after reset)                             ``waived.tsv``
+16     removed: the faulty line indexes object 16, which does not    slang refuses
+       exist, and the project's elaboration refuses it               the copy
+18     survives; equivalent on ``nb_tree_engine`` (spare bit)        eqy
+22     survives; equivalent (``2'b1`` equals ``1'b1``)               eqy
+23     survives; equivalent (the narrower cast holds the phase)      eqy
+25     survived the first run; ``unit/csr:ext`` was added and        test
+       kills it
+30     survives; equivalent at 8 trees (out-of-range iteration)      eqy
+=====  ===========================================================  ============
+
+Every other row is killed by a test of its unit bench.
 
 Proofs and coverage
 -------------------
