@@ -90,9 +90,9 @@ by a test or by reasoning, with its reason.
   active bank of about 131,000 flops, so it is not built.
 - `make synth` at 128 trees and `make pnr` of every unit but `nb_acc` have
   not been run. `nb_tree` at 32 trees needs one engine hardened first in
-  the hierarchical flow, which is not set up. `nb_top_obj` at 8 trees has
-  193 ps of setup slack before layout on the APB read path. See
-  `syn/results.rst`.
+  the hierarchical flow, which is not set up. The unit figures of
+  `syn/results.rst` were taken on earlier copies of the RTL, as that file
+  says, and have not been repeated on this one.
 - The gate-level run of the synthesized netlist in Icarus, started from
   X, has not been run.
 - `lnk_tready_o` is driven by the internal reset through its buffer tree.
@@ -104,8 +104,12 @@ by a test or by reasoning, with its reason.
   feature uses it.
 - `rtl/nb_spy.sv` is about 725 lines, above the 600-line guide for one
   module.
-- The link bench's expectations were written by the designer of the link
-  unit from the specification. The top-level alignment model was written
-  independently and agrees with it.
+- The expected values of the link bench come from a model inside that
+  bench, not from the C reference model. The top-level bench has its own
+  alignment model, which agrees with it.
+- Tests not yet written: a link error counter reaching saturation, the
+  read-side misaligned flag of `nb_lnk_align`, a read of `SPY_START`,
+  link faults and resync in the tower build at the top level, and
+  `MON_WINDOW = 0` at the top level.
 - The proofs do not cover the registers around the output delay line,
   the datapath, or playback. See the formal verification document.
