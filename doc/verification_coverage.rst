@@ -89,49 +89,23 @@ through the ports, so none of them is excluded.
 Results
 -------
 
-Measured with ``dv/coverage.sh build/cov/all`` and ``JOBS=4`` over the
-112 instrumented tests of ``make test``. 110 tests passed. The new
-playback tests ``top:uc4`` and ``top_twr:uc4`` failed on snapshot and
-decision mismatches, as they also do without coverage, so their data is
-not in the figures and the run as a whole failed. The figures are those
-of the passing tests.
+Measured by ``make coverage`` in a run of ``make ci`` from a fresh clone,
+over every test of ``make test`` (113 instrumented tests, all passing).
 
 =====================  ==================  ==================  ============
 File                   Lines               Branches            Cover points
 =====================  ==================  ==================  ============
-``nb_acc.sv``          52/52               20/20               2/2
-``nb_acc_csa.sv``      none                none                none
-``nb_clk_gate.sv``     3/3                 2/2                 none
-``nb_core.sv``         12/12               10/10               none
-``nb_csr.sv``          197/197             30/30               2/2
-``nb_dec.sv``          68/68               24/24               2/2
-``nb_dec_delay.sv``    19/19               6/6                 none
-``nb_feat.sv``         28/28               2/2                 none
-``nb_feat_mht.sv``     76/76               18/18               none
-``nb_feat_pair.sv``    21/21               4/4                 none
-``nb_feat_sine.sv``    6/6                 2/2                 none
-``nb_fsel.sv``         34/34               8/8                 none
 ``nb_lnk.sv``          79/79               19/20 (95.0 %)      none
 ``nb_lnk_align.sv``    75/77 (97.4 %)      25/26 (96.2 %)      none
-``nb_lnk_frame.sv``    51/51               16/16               none
-``nb_mdl.sv``          110/110             40/40               2/2
-``nb_mon.sv``          82/82               30/30               3/3
-``nb_ram_sp.sv``       5/5                 4/4                 none
-``nb_rst_sync.sv``     5/5                 2/2                 none
-``nb_sort.sv``         30/30               2/2                 none
-``nb_spy.sv``          239/241 (99.2 %)    97/98 (99.0 %)      3/3
-``nb_top_obj.sv``      none                none                none
-``nb_top_twr.sv``      none                none                none
-``nb_tree.sv``         11/11               6/6                 none
-``nb_tree_bank.sv``    4/4                 none                none
-``nb_tree_engine.sv``  36/36               4/4                 none
-``nb_ttc.sv``          103/103             42/42               none
-Total                  1346/1350           413/416             14/14
-                       (99.7 %)            (99.3 %)            (100 %)
+``nb_spy.sv``          241/241             98/98               3/3
+every other file       all hit             all hit             all hit
+Total                  1348/1350           414/416             14/14
+                       (99.9 %)            (99.5 %)            (100 %)
 =====================  ==================  ==================  ============
 
-A file with no points contains only instances and continuous assignments
-without ``?:``. The points not hit are:
+``nb_acc_csa.sv``, ``nb_top_obj.sv`` and ``nb_top_twr.sv`` contain only
+instances and continuous assignments without ``?:`` and carry no points.
+The points not hit are:
 
 =============================  ===============================================
 Point                          Behaviour not tested
@@ -141,22 +115,11 @@ Point                          Behaviour not tested
 ``nb_lnk_align.sv`` lines      The misaligned flag raised at the read, when the
 212 and 213                    entry held for a slot carries another crossing
                                ID than the slot.
-``nb_spy.sv`` lines 306 and    A read of ``SPY_START``. Only writes of it are
-307                            tested.
 =============================  ===============================================
-
-The passing top-level tests take 52 of the 98 branches of ``nb_spy``, so
-its figure rests on its own unit bench.
 
 Run time
 --------
 
-The run took 754 s on a shared 8-core machine with a load of 10 to 19.
-Building took 641 s, almost all of it for the two top-level benches,
-because the unit benches were already built in the same folder and
-Verilator skipped them. The tests took 111 s. A first run from an empty
-folder took 1432 s, of which 1305 s was building (``unit/lnk`` alone
-1021 s and ``top`` 719 s). The instrumented top-level tests ran 1.8 to
-2.3 times as long as the same tests built without coverage at the same
-time (``uc1`` 19.0 s against 8.4 s). Build times could not be compared
-under an equal load, so the cost of the instrumented build is not known.
+In the ``make ci`` run above, ``make coverage`` took 326 s on an 8-core
+machine, building every bench again with coverage and running every
+test. The benches are built at ``-O0``, as in ``make test``.

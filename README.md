@@ -78,6 +78,11 @@ SDC, with `nb_tree` at 32 trees (see `syn/results.rst`).
 | Commit | within 300 cycles of a 320-cycle window | 280 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive for every unit synthesized (see `syn/results.rst`) | `make -C syn synth-unit` |
+| Layout of `nb_acc` | no negative setup or hold slack, no router violation | +769 / +6.9 ps at WC, +1323 / +12.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
+| Line and branch coverage | at least 90 % | 99.9 % of lines, 99.5 % of branches, 14 of 14 cover points | `make coverage` |
+| Planted test bugs | every one killed or proved equivalent, at most two waived | 29 rows: 24 killed, 4 proved equivalent with eqy, 1 waived | `make mutants` |
+| Proofs | ordering, epoch binding, fold sequence | 11 of 11 proved, none bounded | `make formal` |
+| CI run time | about 10 minutes | 1,414 s on 8 cores, above the aim | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -113,3 +118,7 @@ by a test or by reasoning, with its reason.
   `MON_WINDOW = 0` at the top level.
 - The proofs do not cover the registers around the output delay line,
   the datapath, or playback. See the formal verification document.
+- A CI run takes about 24 minutes on 8 cores, above the ten-minute aim.
+  Most of it is building and running the 128-tree top-level benches in
+  `make test`, again with coverage in `make coverage`, and the unit benches
+  once per planted test bug in `make mutants`.
