@@ -26,8 +26,10 @@ While the block is in reset, every ``tready`` output is low, ``pready`` is
 low, ``dec_valid_o``, ``spy_tvalid_o`` and ``irq_o`` are low, and no port
 accepts a transfer. After reset every register holds its reset value, the
 block is disabled and no model is loaded. The first APB transfer may start
-in the first cycle after reset ends, and beats offered in that cycle are
-accepted (and discarded, because the block is disabled).
+in the first cycle after reset ends. ``lnk_tready_o`` is driven by a flop
+that is reset with the logic, so it rises one cycle after reset ends, on
+the third rising edge after ``rst_ni`` rises. Beats offered from that
+cycle on are accepted (and discarded, because the block is disabled).
 
 Ports
 -----
@@ -44,7 +46,7 @@ Port                     Dir    Width      Description
 ``lnk_tuser_i``          in     4 x 14     crossing ID (13:0 = beat, crossing)
 ``lnk_tlast_i``          in     4          last beat of a record
 ``lnk_tvalid_i``         in     4          beat valid
-``lnk_tready_o``         out    4          high whenever the block is out of reset
+``lnk_tready_o``         out    4          high from one cycle after reset ends
 ``ttc_resync_i``         in     1          resync request, sampled on its rising edge
 ``apb_psel_i``           in     1          APB4 select
 ``apb_penable_i``        in     1          APB4 enable
@@ -140,7 +142,9 @@ completes.
   after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
   counter restarts at 0. Slots before it keep the old numbering. A second
   resync before the scheduled restart replaces it.
-* ``RESYNC_DELAY`` values below 4 act as 4.
+* ``RESYNC_DELAY`` is 17 to 255. The minimum lets every link with a lead
+  of up to 3 start its new numbering after the pulse (see the read and
+  event rule).
 
 Clearing ``CTRL.ENABLE`` stops the run at once. Records held in the
 alignment buffers are discarded, links lose their lock, and the next
@@ -210,8 +214,9 @@ A resync flags the record that is in progress on each link when ``t``
 falls, that is a record with a beat before ``t`` that had not ended before
 ``t``. Its event is errored. A record that ends at or before ``t`` is
 placed in the old numbering. The upstream must therefore start the new
-numbering after the pulse, which holds when ``RESYNC_DELAY`` is at least
-4 times the largest lead plus 5 (17 for a lead of 3).
+numbering after the pulse, which holds for a lead ``d`` when
+``RESYNC_DELAY`` is at least ``4d + 5``. Every accepted value (17 or
+more) meets this for the largest lead, 3.
 
 The payload of an event holds each enabled link's record as received.
 Beats that were not received read as zero, a flagged record keeps its
@@ -231,7 +236,7 @@ missing       an enabled link had no record for the slot
 misaligned    a record for the slot had a crossing ID that no slot matched
 late          a record for the slot had the crossing ID of a slot already read
 resync        a record for the slot was in progress at a resync
-model         no model has been committed yet, or a commit copy was running
+model         no commit had completed since reset when the event was read
 ============  ==============================================================
 
 Latency
@@ -281,7 +286,7 @@ Index       Feature code
 16 + r      ``o[r].phi``
 24 + r      ``o[r].type``
 32 + k      ``offset(sext(dphi))``, ``dphi`` as below for pair ``k = (i, j)``
-38 + k      ``min(deta^2 + dphi^2, 65535)`` for pair ``k``
+38 + k      ``min((deta^2 + dphi^2) >> DR2_SHIFT, 65535)`` for pair ``k``
 44          ``min(HT, 65535)``
 45          number of objects with ``pT > HT_THRESHOLD`` (0 to 16)
 46          ``offset(sat16(-SX))``
@@ -291,6 +296,10 @@ Index       Feature code
 * ``dphi = ((o[i].phi - o[j].phi) mod 4096)`` read as a signed 12-bit
   number, so it lies in -2048 to 2047. A difference of 2048 is -2048.
 * ``deta = sext(o[i].eta) - sext(o[j].eta)``, -4095 to 4095.
+* The right shift by ``DR2_SHIFT`` (0 to 15) truncates and is applied to
+  the exact sum before the saturation, so that the 16-bit code can span
+  the separations that a trigger cuts on. With ``DR2_SHIFT = 0`` a pair
+  saturates once it is about 256 codes apart.
 * ``HT`` is the sum of ``pT`` over the objects with ``pT > HT_THRESHOLD``,
   all 16 objects taken, before the ranking.
 * ``sat16`` clamps to -32768 to 32767.
@@ -435,30 +444,50 @@ Shadow and active model
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Software writes the shadow model through ``MODEL_ADDR`` and
-``MODEL_DATA``. A commit copies the shadow into the active model that the
-pipeline reads, one row per cycle, rows 0 to ``2 NUM_TREES - 1`` and then
-256 to 260 (261 rows at 128 trees). Only whole words are written. A write
-with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and changes
-nothing.
+``MODEL_DATA``. The pipeline reads an active model, which has two banks.
+Every event is evaluated wholly by one bank, chosen when the event is
+read. A commit copies the shadow into the other bank, the inactive one,
+one row per cycle, rows 0 to ``2 NUM_TREES - 1`` and then 256 to 260
+(261 rows at 128 trees), and then makes it the active bank. The active
+bank is never written. Only whole words are written to the shadow. A
+write with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and
+changes nothing.
 
 Commit
 ~~~~~~
 
 A write of 1 to ``CTRL.COMMIT`` makes a commit pending from the next
 cycle. The copy starts in the first cycle in which all of the following
-hold: the commit is pending, the quiet window is open, no event is in
-flight between the read and the decision output, no resync restart is
-scheduled, no playback runs, and the cycles left in the window, counting
-the current one, are at least the number of rows plus 2. The first row is
-written 2 cycles after the start and one row follows every cycle, so the
-copy ends inside the window. Once started the copy always finishes. When the last row has been written the epoch increments
-by one (wrapping at 256), the commit is no longer pending and the
-``COMMIT_DONE`` cause is set.
+hold:
 
-If the window closes while the commit is pending and no copy started, the
-attempt aborts: ``COMMIT_ABORT`` is set, ``ABORT_COUNT`` increments and the
-commit stays pending for the next window. A write of 1 to ``CTRL.COMMIT``
-while a commit is pending or copying changes nothing.
+* the commit is pending and no copy runs,
+* the quiet window is open,
+* no resync restart is scheduled,
+* no playback runs,
+* at least ``L - 2`` cycles have passed since ``EPOCH`` last changed (or
+  since reset), so no
+  event read with the inactive bank is still in flight,
+* the cycles left in the window, counting the current one, are at least
+  the copy length, which is the number of rows plus 2.
+
+The first row is written 2 cycles after the start and one row follows
+every cycle, so a copy that is not stopped ends inside its window. In the
+cycle after the last row is written, ``EPOCH`` increments by one
+(wrapping at 256), ``STATUS.model_valid`` is set, the commit is no longer
+pending and ``COMMIT_DONE`` is set. Events read from the following cycle
+on are evaluated by the new bank and carry the new epoch.
+
+The attempt aborts when the quiet window ends while the commit is pending
+and its last row has not been written. The window ends when it closes,
+when a resync restart takes effect, and when ``CTRL.ENABLE`` is cleared.
+On an abort any copy stops at once, ``COMMIT_ABORT`` is set,
+``ABORT_COUNT`` increments (saturating) and the commit stays pending. The
+next window copies again from row 0. A window too short for the copy
+therefore ends in an abort. An abort leaves the active bank and the epoch
+as they were, so events read during or after an aborted copy are
+evaluated normally. A write of 1 to ``CTRL.COMMIT`` while a commit is
+pending or copying changes nothing. A reset in mid-copy clears the
+commit, the epoch and the model valid bit.
 
 While a commit is pending or copying, writes to ``MODEL_DATA`` are refused
 with ``pslverr``. Reads of ``MODEL_DATA`` during a copy are refused with
@@ -467,10 +496,12 @@ with ``pslverr``. Reads of ``MODEL_DATA`` during a copy are refused with
 Epoch
 ~~~~~
 
-An event takes the epoch current in the cycle it is read. An event read
-before the first commit has completed, or while a copy is running, is
-errored with the model cause. Every other event is evaluated wholly by
-the model of its epoch.
+An event carries the epoch and bank in force in the cycle before its read,
+and the two change together, so the bank is always bit 0 of the epoch. An
+event read before the first commit has completed is errored with the
+model cause. After that no event is errored for a model reason. Every
+event is evaluated wholly by the model of its epoch, including events
+read while a copy runs.
 
 Quiet window
 ~~~~~~~~~~~~
@@ -507,7 +538,7 @@ Address     Name                  Access  Fields
                                           2 copying, 3 model valid,
                                           4 restart scheduled, 15:8 epoch
 0x010       ``ORBIT_LEN``         RWT     12:0 crossings per orbit, 16 to 4096
-0x014       ``RESYNC_DELAY``      RWT     7:0 cycles
+0x014       ``RESYNC_DELAY``      RWT     7:0 cycles, 17 to 255
 0x018       ``OUT_DELAY``         RWT     5:0 cycles
 0x01C       ``LINK_EN``           RWT     3:0 link enables (bit 0 in tower)
 0x020       ``QUIET_START``       RWT     11:0 first crossing of the window
@@ -517,6 +548,7 @@ Address     Name                  Access  Fields
 0x030       ``DEFAULT_ACCEPT``    RW      0
 0x034       ``MASK``              RW      31:0
 0x038       ``VETO``              RW      31:0
+0x03C       ``DR2_SHIFT``         RW      3:0 right shift of deltaR squared
 0x040       ``INT_CAUSE``         W1C     see below
 0x044       ``INT_ENABLE``        RW      see below
 0x048       ``EPOCH``             RO      7:0
@@ -541,21 +573,25 @@ Address     Name                  Access  Fields
                                           2 STOP_ON_ERROR (RW, reset 1),
                                           3 READ (W1S), 4 PLAY (W1S)
 0xA04       ``SPY_STATUS``        RO      0 capturing, 1 stopped, 2 reading,
-                                          3 playing, 25:16 entries captured
+                                          3 playing, 4 committed,
+                                          25:16 entries captured
 0xA08       ``SPY_FIRST``         RO      8:0 ring index of the oldest entry
 0xA0C       ``SPY_START``         RW      8:0 first entry of a range, from the oldest
 0xA10       ``SPY_LEN``           RW      9:0 entries in a range, 1 to 512
 ==========  ====================  ======  =====================================
 
-Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (16) and
+Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (20) and
 ``LINK_EN`` (0xF in the object build, 0x1 in the tower build). In the tower
 build only link 0's ``LINK_STATUS`` and ``LINK_ERRORS`` exist, and the
-other link addresses are unmapped. ``ID`` bit 0 is 0 in the object build
+other link addresses are unmapped, and so are ``HT_THRESHOLD``,
+``DR2_SHIFT`` and ``SINE``, because that build has no object features.
+``ID`` bit 0 is 0 in the object build
 and 1 in the tower build. ``CONFIG`` gives 4 links and 4 classes in the
 object build, 1 and 1 in the tower build.
 
-A write to ``ORBIT_LEN`` outside 16 to 4096, or to ``QUIET_LEN`` above
-``ORBIT_LEN``, is refused with ``pslverr``. The window is clipped at the
+A write to ``ORBIT_LEN`` outside 16 to 4096, to ``QUIET_LEN`` above
+``ORBIT_LEN``, or to ``RESYNC_DELAY`` below 17, is refused with
+``pslverr``. The window is clipped at the
 end of the orbit.
 
 ``MODEL_ADDR`` selects a shadow word. Every ``MODEL_DATA`` access that is
@@ -563,7 +599,7 @@ not refused advances it to the next word, and from word 15 to word 0 of
 the next row. An access to a row that does not exist (from ``2
 NUM_TREES`` to 255, and above 260) is refused with ``pslverr``.
 
-``HT_THRESHOLD``, ``SINE``, ``DEFAULT_WORD``, ``DEFAULT_ACCEPT``,
+``HT_THRESHOLD``, ``DR2_SHIFT``, ``SINE``, ``DEFAULT_WORD``, ``DEFAULT_ACCEPT``,
 ``MASK``, ``VETO`` and ``PRESCALE`` can be written at any time. A write
 takes effect for events read at least 32 cycles after the APB transfer
 completes. An event read earlier may see the old value, the new one, or,
@@ -595,7 +631,8 @@ Interrupts
 Bit   Cause            Set when
 ====  ===============  ===============================================
 0     COMMIT_DONE      a commit copy finished
-1     COMMIT_ABORT     a quiet window closed with a commit pending
+1     COMMIT_ABORT     a quiet window ended with a commit pending and
+                       its last row not written
 2     LINK_ERROR       any link status bit 0 to 4 became set
 3     EVENT_ERROR      an errored live event was read
 4     RESYNC           a restart (or the run start) took effect
@@ -676,8 +713,12 @@ and link error bits, and the current epoch. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
 by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
 at the same latency as a live event. ``SPY_DONE`` is raised when the last
-entry has been read. A replayed decision equals the original whenever the
-epoch is the same. While playback runs, a pending commit does not start.
+entry has been read. While playback runs, a pending commit does not
+start. A replayed decision equals the original when no commit has
+completed since the capture was armed. ``SPY_STATUS.committed`` tells
+software whether that holds: it is set by every completed commit and
+cleared by ``ARM``. The epoch alone cannot tell, because it wraps after
+256 commits.
 
 ``READ`` or ``PLAY`` when not stopped, or while a readout or playback
 runs, and ``ARM`` while a readout or playback runs, are refused with
@@ -693,8 +734,12 @@ Case                                                 Outcome
 APB write to ``MODEL_DATA`` while commit pending     refused with ``pslverr``
 ``CTRL.COMMIT`` in the cycle before a window opens   the commit can start in that window
 Window closes with the commit pending                abort, retry in the next window
-Resync pulse while a copy runs                       the copy completes; events read during
-                                                     it are errored with the model cause
+Resync restart while a copy runs                     abort, retry in the next window; events
+                                                     use the active bank, unerrored
+``CTRL.ENABLE`` cleared while a copy runs            abort, the commit stays pending
+Playback started while a copy runs                   the copy goes on; replayed events read
+                                                     after it completes use the new bank
+Traffic in the window while the copy runs            evaluated by the active bank, unerrored
 Resync while a record is in progress                 the record is flagged, its event errored
 Timing register write while enabled                  refused with ``pslverr``
 Prescale write while events are in flight            order free within 32 cycles

@@ -17,8 +17,8 @@ package nb_pkg;
   localparam int unsigned OrbitLsbWidth = 4;
   localparam int unsigned OrbitCountWidth = 32;
   localparam int unsigned ResyncDelayWidth = 8;
-  localparam int unsigned ResyncDelayMin = 4;
-  localparam int unsigned ResyncDelayDefault = 16;
+  localparam int unsigned ResyncDelayMin = 17;
+  localparam int unsigned ResyncDelayDefault = 20;
 
   typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic [CrossingWidth-1:0] crossing_t;
@@ -87,6 +87,7 @@ package nb_pkg;
   localparam int unsigned SineIndexWidth = 8;
   localparam int unsigned SineWidth = 16;
   localparam int unsigned HtCountWidth = 5;
+  localparam int unsigned Dr2ShiftWidth = 4;
 
   typedef logic [FeatureWidth-1:0] feature_t;
   typedef feature_t [NumFeatures-1:0] feature_vec_t;
@@ -182,8 +183,18 @@ package nb_pkg;
   typedef logic [RowAddrWidth-1:0] row_addr_t;
   typedef logic [RowWidth-1:0] row_data_t;
 
+  // active model banks
+  localparam int unsigned NumBanks = 2;
+
+  typedef logic bank_t;
+
+  // cycles from the copy start to the first row on the model write bus
+  localparam int unsigned CopyLatency = 2;
+
+  // the bus only ever writes the inactive bank
   typedef struct packed {
     logic      valid;
+    bank_t     bank;
     row_addr_t row;
     row_data_t data;
   } model_wr_t;
@@ -206,6 +217,7 @@ package nb_pkg;
     err_cause_t               cause;
     link_mask_t               link_err;
     logic                     playback;
+    bank_t                    bank;
     epoch_t                   epoch;
   } tag_t;
 
