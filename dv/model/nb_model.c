@@ -37,6 +37,7 @@ enum {
   REG_DEFAULT_ACCEPT = 0x030,
   REG_MASK = 0x034,
   REG_VETO = 0x038,
+  REG_DR2_SHIFT = 0x03C,
   REG_EPOCH = 0x048,
   REG_MODEL_ADDR = 0x060,
   REG_MODEL_DATA = 0x064,
@@ -63,6 +64,7 @@ static struct {
   int enable;
   uint32_t link_en;
   uint32_t ht_threshold;
+  uint32_t dr2_shift;
   uint32_t default_word;
   uint32_t default_accept;
   uint32_t mask;
@@ -186,6 +188,9 @@ void nbm_reg_write(int addr, int data) {
     case REG_HT_THRESHOLD:
       nbm.ht_threshold = value & 0xFFFFu;
       break;
+    case REG_DR2_SHIFT:
+      nbm.dr2_shift = value & 0xFu;
+      break;
     case REG_DEFAULT_WORD:
       nbm.default_word = value;
       break;
@@ -228,6 +233,9 @@ int nbm_reg_read(int addr, int *value) {
       return 1;
     case REG_HT_THRESHOLD:
       *value = (int)nbm.ht_threshold;
+      return 1;
+    case REG_DR2_SHIFT:
+      *value = (int)nbm.dr2_shift;
       return 1;
     case REG_DEFAULT_WORD:
       *value = (int)nbm.default_word;
@@ -344,7 +352,7 @@ static void object_features(const uint32_t *payload, uint32_t *features) {
     int b = rank_of[pair_j[k]];
     int32_t dphi = sign_extend((phi[a] - phi[b]) & 0xFFFu, 12);
     int32_t deta = sign_extend(eta[a], 12) - sign_extend(eta[b], 12);
-    int64_t dr2 = (int64_t)deta * deta + (int64_t)dphi * dphi;
+    int64_t dr2 = ((int64_t)deta * deta + (int64_t)dphi * dphi) >> nbm.dr2_shift;
     put_bits(features, 16 * (32 + k), 16, offset16(dphi));
     put_bits(features, 16 * (38 + k), 16, dr2 > 65535 ? 65535u : (uint32_t)dr2);
   }
