@@ -23,6 +23,20 @@ export VERILOG_DEFINES = -D SYNTHESIS
 export VERILOG_TOP_PARAMS = $(PARAMS)
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
+# the tree engine is synthesized once as its own design (UNIT=nb_tree_engine).
+# Builds that contain it run yosys with the engine as a black box in the
+# blackbox variant, and the base variant links that netlist with the engine's.
+ENGINE = nb_tree_engine
+ifeq ($(HARD_ENGINE),1)
+  ifeq ($(FLOW_VARIANT),blackbox)
+    export SYNTH_BLACKBOXES = $(ENGINE)
+  else
+    export SYNTH_NETLIST_FILES = \
+      $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/blackbox/1_2_yosys.v \
+      $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base/1_2_yosys.v
+  endif
+endif
+
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -15,14 +15,32 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
-# a unit's neighbor launches and captures on the same clock. The maximum
-# delays leave a fifth of the period for the logic on the far side of the
-# port, and the minimum delays model a fast neighbor flop (clock to output
-# at the fast corner, and a 10 ps hold requirement on its input).
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# a unit's neighbor launches and captures on the same clock tree. The
+# port delays are taken from the clock's arrival at a flop of this unit that
+# hangs on the ungated clock. Before the tree is built that arrival is zero,
+# and after it the neighbor's insertion delay, which the tree adds to this
+# unit's flops, is added at the port as well instead of being left out.
+set reference_pin ""
+set register_clocks [all_registers -edge_triggered -clock_pins]
+foreach pin [get_pins -of_objects [get_nets clk_i]] {
+  if {[lsearch -exact $register_clocks $pin] >= 0} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq ""} {
+  error "no flop on the ungated clock to take the port delays from"
+}
+
+# The maximum delays leave a fifth of the period for the logic on the far
+# side of the port, and the minimum delays model a fast neighbor flop (clock
+# to output at the fast corner, and a 10 ps hold requirement on its input).
+foreach {check value} [list -max $input_delay_max -min $input_delay_min] {
+  set_input_delay $check $value -clock clk -reference_pin $reference_pin $data_inputs
+}
+foreach {check value} [list -max $output_delay_max -min $output_delay_min] {
+  set_output_delay $check $value -clock clk -reference_pin $reference_pin [all_outputs]
+}
 
 # the tops take rst_ni straight from the pad into the reset synchronizer,
 # whose assertion is asynchronous and whose release is retimed to clk, so

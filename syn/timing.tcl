@@ -5,7 +5,9 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(TIMING_STAGE)
 set results $::env(RESULTS_DIR)
-set report $::env(REPORTS_DIR)/timing_$stage.rpt
+set reports $::env(REPORTS_DIR)
+set report $reports/timing_$stage.rpt
+set failures {}
 
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
@@ -27,6 +29,22 @@ if {$stage eq "synth"} {
   error "TIMING_STAGE must be synth or final"
 }
 
+# cells and area, without fill and tap cells
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set physical 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[is_physical_only_master $master]} {
+    incr physical
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+
 set slack [dict create]
 foreach corner {WC BC} {
   foreach check {max min} {
@@ -36,13 +54,15 @@ foreach corner {WC BC} {
 
 set channel [open $report w]
 puts $channel "design $::env(DESIGN_NAME) $::env(DESIGN_NICKNAME) stage $stage"
-puts $channel "instances [llength [get_cells *]]"
+puts $channel [format "cells %d area %.1f um2 physical-only cells %d" $cells $area $physical]
 set worst [lindex [find_timing_paths -path_delay max -corner WC -sort_by_slack] 0]
 if {$worst ne ""} {
   set path [$worst path]
   puts $channel [format "WC worst path %s to %s, arrival %.1f ps" \
     [get_full_name [[$path start_path] pin]] [get_full_name [$path pin]] \
     [sta::time_sta_ui [$path arrival]]]
+} else {
+  lappend failures "no constrained path"
 }
 foreach corner {WC BC} {
   puts $channel [format "%s setup %.1f ps hold %.1f ps" $corner \
@@ -58,11 +78,105 @@ report_checks -path_delay min -corner BC -fields {fanout} -digits 1 >> $report
 report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -fields {fanout} -digits 1 >> $report
 
-# routed layout: every net routed and no router violation left
-set failures {}
+proc read_text {file} {
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# the flow's final report, section by section. Every section must be known,
+# the counted ones must parse line by line, and the ones the sign-off needs
+# must be present.
+proc read_final_report {file} {
+  set counted {
+    report_tns {^tns (max|min) (\S+)$}
+    report_wns {^wns (max|min) (\S+)$}
+    report_worst_slack {^worst slack (max|min) (\S+)$}
+    setup_violation_count {^setup violation count (\d+)$}
+    hold_violation_count {^hold violation count (\d+)$}
+    max_slew_violation_count {^max slew violation count (\d+)$}
+    max_fanout_violation_count {^max fanout violation count (\d+)$}
+    max_cap_violation_count {^max cap violation count (\d+)$}
+  }
+  set listed {
+    {report_clock_min_period} {report_clock_skew} {report_checks -path_delay min}
+    {report_checks -path_delay max} {report_checks -unconstrained}
+    {report_check_types -max_slew -max_cap -max_fanout -violators}
+    {report_checks -path_delay max reg to reg} {report_checks -path_delay min reg to reg}
+    {max_slew_check_slack} {max_slew_check_limit} {max_slew_check_slack_limit}
+    {max_fanout_check_slack} {max_fanout_check_limit} {max_fanout_check_slack_limit}
+    {max_capacitance_check_slack} {max_capacitance_check_limit}
+    {max_capacitance_check_slack_limit} {critical path target clock latency max path}
+    {critical path target clock latency min path}
+    {critical path source clock latency min path} {critical path delay}
+    {critical path slack} {slack div critical path delay} {report_power}
+  }
+  set values [dict create]
+  set errors {}
+  set section ""
+  set lines [split [read_text $file] "\n"]
+  set count [llength $lines]
+  for {set i 0} {$i < $count} {incr i} {
+    set line [lindex $lines $i]
+    if {[regexp {^=+$} $line]} {
+      set header [lindex $lines [expr {$i + 1}]]
+      if {![regexp {^finish (.+)$} $header -> section]
+          || ![regexp {^-+$} [lindex $lines [expr {$i + 2}]]]} {
+        lappend errors "line [expr {$i + 2}] of [file tail $file] is not a section header: $header"
+        set section ""
+      } elseif {![dict exists $counted $section] && $section ni $listed} {
+        lappend errors "unknown section $section in [file tail $file]"
+      }
+      dict set values $section {}
+      incr i 2
+      continue
+    }
+    if {[string trim $line] eq ""} {
+      continue
+    }
+    if {$section eq ""} {
+      lappend errors "line [expr {$i + 1}] of [file tail $file] is outside a section: $line"
+    } elseif {[dict exists $counted $section]} {
+      set fields [regexp -inline [dict get $counted $section] $line]
+      if {$fields eq "" || ![string is double -strict [lindex $fields end]]} {
+        lappend errors "line [expr {$i + 1}] of [file tail $file] does not parse: $line"
+      } else {
+        dict lappend values $section [lrange $fields 1 end]
+      }
+    }
+  }
+  dict for {section pattern} $counted {
+    if {![dict exists $values $section] || [dict get $values $section] eq ""} {
+      lappend errors "section $section missing from [file tail $file]"
+    }
+  }
+  return [list $values $errors]
+}
+
+# every line of the router's violation report is one of these, and each
+# violation opens with its type
+proc read_drc_report {file} {
+  set violations 0
+  set errors {}
+  set number 0
+  foreach line [split [read_text $file] "\n"] {
+    incr number
+    if {[regexp {^\s*violation type: } $line]} {
+      incr violations
+    } elseif {[string trim $line] ne ""
+              && ![regexp {^\s*srcs: } $line]
+              && ![regexp {^\s*bbox = .* on Layer \S+} $line]
+              && ![regexp {^\s*(comment|congestion information): } $line]} {
+      lappend errors "line $number of [file tail $file] does not parse: $line"
+    }
+  }
+  return [list $violations $errors]
+}
+
 if {$stage eq "final"} {
   set unrouted 0
-  foreach net [[ord::get_db_block] getNets] {
+  foreach net [$block getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
       continue
     }
@@ -70,24 +184,23 @@ if {$stage eq "final"} {
       incr unrouted
     }
   }
+
   set violations 0
-  set drc $::env(REPORTS_DIR)/5_route_drc.rpt
+  set drc $reports/5_route_drc.rpt
   if {![file exists $drc]} {
-    lappend failures "no router drc report"
+    lappend failures "no router violation report"
   } else {
-    set drc_channel [open $drc r]
-    set violations [regexp -all -line {^\s*violation type:} [read $drc_channel]]
-    close $drc_channel
+    lassign [read_drc_report $drc] violations errors
+    lappend failures {*}$errors
   }
+
   # the router log gives the count left after its last iteration
   set route_log $::env(LOG_DIR)/5_2_route.log
   set logged ""
   if {[file exists $route_log]} {
-    set log_channel [open $route_log r]
-    foreach {match count} [regexp -all -inline {Number of violations = (\d+)} [read $log_channel]] {
-      set logged $count
+    foreach {match number} [regexp -all -inline {Number of violations = (\d+)} [read_text $route_log]] {
+      set logged $number
     }
-    close $log_channel
   }
   if {$logged eq ""} {
     lappend failures "no violation count in the router log"
@@ -95,15 +208,47 @@ if {$stage eq "final"} {
     set violations $logged
   }
 
+  set finish $reports/6_finish.rpt
+  set flow [dict create]
+  if {![file exists $finish]} {
+    lappend failures "no final report from the flow"
+  } else {
+    lassign [read_final_report $finish] flow errors
+    lappend failures {*}$errors
+  }
+
   set channel [open $report a]
   puts $channel "unrouted nets $unrouted"
   puts $channel "router violations $violations"
+  dict for {section entries} $flow {
+    foreach entry $entries {
+      puts $channel "flow $section [join $entry { }]"
+    }
+  }
   close $channel
+
   if {$unrouted > 0} {
     lappend failures "$unrouted unrouted nets"
   }
   if {$violations > 0} {
     lappend failures "$violations router violations"
+  }
+  foreach section {setup_violation_count hold_violation_count max_slew_violation_count
+                   max_fanout_violation_count max_cap_violation_count} {
+    if {[dict exists $flow $section]} {
+      foreach entry [dict get $flow $section] {
+        if {[lindex $entry end] > 0} {
+          lappend failures "flow $section [lindex $entry end]"
+        }
+      }
+    }
+  }
+  if {[dict exists $flow report_worst_slack]} {
+    foreach entry [dict get $flow report_worst_slack] {
+      if {[lindex $entry end] < 0} {
+        lappend failures "flow worst slack [lindex $entry 0] [lindex $entry end]"
+      }
+    }
   }
   foreach corner {WC BC} {
     foreach check {max min} {

@@ -1,0 +1,182 @@
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+  import nb_pkg::*;
+
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned ResetCycles = 8;
+  localparam int unsigned RunCycles = 400;
+  localparam int unsigned NumTrees = 8;
+  localparam logic [ApbAddrWidth-1:0] AddrId = 'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrConfig = 'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrUnmapped = 'hFFC;
+  localparam logic [ApbDataWidth-1:0] IdObject = 32'h4E42_0100;
+  localparam int unsigned ControlWidth = ObjLinks + 6;
+
+  logic                                        clk;
+  logic                                        rst_n;
+  logic [  ObjLinks-1:0][ObjLinkWidth-1:0]     lnk_tdata;
+  logic [  ObjLinks-1:0][   UserWidth-1:0]     lnk_tuser;
+  logic [  ObjLinks-1:0]                       lnk_tlast;
+  logic [  ObjLinks-1:0]                       lnk_tvalid;
+  wire  [  ObjLinks-1:0]                       lnk_tready;
+  logic                                        ttc_resync;
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic [ApbAddrWidth-1:0]                     paddr;
+  logic [ApbDataWidth-1:0]                     pwdata;
+  logic [ApbDataWidth/8-1:0]                   pstrb;
+  wire  [ApbDataWidth-1:0]                     prdata;
+  wire                                         pready;
+  wire                                         pslverr;
+  wire                                         irq;
+  wire                                         dec_valid;
+  wire  [    NumAlgos-1:0]                     dec_word;
+  wire                                         dec_accept;
+  wire                                         dec_error;
+  wire                                         dec_playback;
+  wire  [CrossingWidth-1:0]                    dec_crossing;
+  wire  [   EpochWidth-1:0]                    dec_epoch;
+  wire  [NumClasses*ScoreWidth-1:0]            dec_score;
+  wire  [              63:0]                   spy_tdata;
+  wire                                         spy_tlast;
+  wire                                         spy_tvalid;
+  logic                                        spy_tready;
+
+  nb_top_obj dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .lnk_tdata_i   (lnk_tdata),
+      .lnk_tuser_i   (lnk_tuser),
+      .lnk_tlast_i   (lnk_tlast),
+      .lnk_tvalid_i  (lnk_tvalid),
+      .lnk_tready_o  (lnk_tready),
+      .ttc_resync_i  (ttc_resync),
+      .apb_psel_i    (psel),
+      .apb_penable_i (penable),
+      .apb_pwrite_i  (pwrite),
+      .apb_paddr_i   (paddr),
+      .apb_pwdata_i  (pwdata),
+      .apb_pstrb_i   (pstrb),
+      .apb_pprot_i   (3'b000),
+      .apb_prdata_o  (prdata),
+      .apb_pready_o  (pready),
+      .apb_pslverr_o (pslverr),
+      .irq_o         (irq),
+      .dec_valid_o   (dec_valid),
+      .dec_word_o    (dec_word),
+      .dec_accept_o  (dec_accept),
+      .dec_error_o   (dec_error),
+      .dec_playback_o(dec_playback),
+      .dec_crossing_o(dec_crossing),
+      .dec_epoch_o   (dec_epoch),
+      .dec_score_o   (dec_score),
+      .spy_tdata_o   (spy_tdata),
+      .spy_tlast_o   (spy_tlast),
+      .spy_tvalid_o  (spy_tvalid),
+      .spy_tready_i  (spy_tready)
+  );
+
+  // control outputs
+  wire [ControlWidth-1:0] control = {lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast};
+
+  int unsigned errors = 0;
+  int unsigned checked = 0;
+  bit          watch = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
+
+  // known from the second cycle of reset on
+  always @(negedge clk) begin
+    if (watch) begin
+      checked++;
+      if ($isunknown(control)) begin
+        errors++;
+        if (errors <= 10) begin
+          $display("%t unknown control output: lnk_tready %b dec_valid %b irq %b pready %b pslverr %b spy_tvalid %b spy_tlast %b",
+                   $time, lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast);
+        end
+      end
+    end
+  end
+
+  task automatic apb_read(input logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data,
+                          output logic error);
+    int unsigned waits = 0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    paddr   <= addr;
+    pwrite  <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      waits++;
+    end while (pready !== 1'b1 && waits < 16);
+    data  = prdata;
+    error = pslverr;
+    if (pready !== 1'b1) begin
+      errors++;
+      $display("%t read of 0x%03h got no pready", $time, addr);
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] mask,
+                             input logic [ApbDataWidth-1:0] expected, input logic expected_error);
+    logic [ApbDataWidth-1:0] data;
+    logic error;
+    apb_read(addr, data, error);
+    if (error !== expected_error || (!expected_error && (data & mask) !== expected)) begin
+      errors++;
+      $display("%t read of 0x%03h gave 0x%08h error %b, expected 0x%08h error %b", $time, addr,
+               data & mask, error, expected, expected_error);
+    end else begin
+      $display("read of 0x%03h gave 0x%08h error %b", addr, data & mask, error);
+    end
+  endtask
+
+  initial begin
+    rst_n      = 1'b0;
+    lnk_tdata  = '0;
+    lnk_tuser  = '0;
+    lnk_tlast  = '0;
+    lnk_tvalid = '0;
+    ttc_resync = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pstrb      = '0;
+    spy_tready = 1'b1;
+
+    repeat (2) @(posedge clk);
+    watch = 1'b1;
+    repeat (ResetCycles - 2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (RunCycles) @(posedge clk);
+
+    // register port after reset, values from the register map
+    expect_read(AddrId, '1, IdObject, 1'b0);
+    expect_read(AddrConfig, 32'h0000_01FF, NumTrees, 1'b0);
+    expect_read(AddrUnmapped, '0, '0, 1'b1);
+    repeat (8) @(posedge clk);
+
+    if (checked == 0) begin
+      errors++;
+      $display("no cycle was checked");
+    end
+    $display("%0d cycles checked, %0d errors", checked, errors);
+    if (errors == 0) $display("GATE RESET PASSED");
+    else $display("GATE RESET FAILED");
+    $finish;
+  end
+
+endmodule
