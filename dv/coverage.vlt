@@ -1,0 +1,9 @@
+`verilator_config
+
+// coverage exclusions, read by verilator at the coverage build, one reason each
+
+// testbench code is not part of the measured design
+coverage_off -file "dv/*"
+
+// the package holds types, constants and functions whose lines count in the files that use them
+coverage_off -file "rtl/nb_pkg.sv"
