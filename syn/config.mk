@@ -42,6 +42,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# hold is repaired to a small margin, because the final parasitics move
+# some paths by a few picoseconds after the last repair
+export HOLD_SLACK_MARGIN ?= 15
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1

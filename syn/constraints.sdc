@@ -19,10 +19,21 @@ set_load 4 [all_outputs]
 # delays leave a fifth of the period for the logic on the far side of the
 # port, and the minimum delays model a fast neighbor flop (clock to output
 # at the fast corner, and a 10 ps hold requirement on its input).
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# The neighbor's flops hang on the same clock tree as the unit's own, so
+# the port delays are taken from the clock pin of one of the unit's
+# registers. Before clock tree synthesis that pin has no latency. After it
+# the ports carry the insertion delay that a neighbor flop sees, which
+# keeps hold repair from buffering every input for the tree alone.
+set reference_pins [all_registers -clock_pins]
+if {[llength $reference_pins] > 0} {
+  set reference [list -reference_pin [lindex $reference_pins 0]]
+} else {
+  set reference {}
+}
+set_input_delay -max $input_delay_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$reference [all_outputs]
 
 # the tops take rst_ni straight from the pad into the reset synchronizer,
 # whose assertion is asynchronous and whose release is retimed to clk, so
