@@ -66,6 +66,7 @@ module nb_core
   logic      [   CrossingWidth-1:0]                     quiet_start;
   logic      [   OrbitLenWidth-1:0]                     quiet_len;
   logic      [         PtWidth-1:0]                     ht_threshold;
+  logic      [   Dr2ShiftWidth-1:0]                     dr2_shift;
   algo_vec_t                                            default_word;
   logic                                                 default_accept;
   algo_vec_t                                            mask;
@@ -198,6 +199,7 @@ module nb_core
       .quiet_start_o      (quiet_start),
       .quiet_len_o        (quiet_len),
       .ht_threshold_o     (ht_threshold),
+      .dr2_shift_o        (dr2_shift),
       .default_word_o     (default_word),
       .default_accept_o   (default_accept),
       .mask_o             (mask),
@@ -353,6 +355,7 @@ module nb_core
       .evt_payload_i (evt_payload),
       .evt_tag_i     (evt_tag),
       .ht_threshold_i(ht_threshold),
+      .dr2_shift_i   (dr2_shift),
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),

@@ -35,6 +35,7 @@ module nb_csr
     output logic         [   CrossingWidth-1:0]                     quiet_start_o,
     output logic         [   OrbitLenWidth-1:0]                     quiet_len_o,
     output logic         [         PtWidth-1:0]                     ht_threshold_o,
+    output logic         [   Dr2ShiftWidth-1:0]                     dr2_shift_o,
     output algo_vec_t                                               default_word_o,
     output logic                                                    default_accept_o,
     output algo_vec_t                                               mask_o,
@@ -47,7 +48,10 @@ module nb_csr
     output logic         [  SineIndexWidth-1:0]                     sine_addr_o,
     output logic         [       SineWidth-1:0]                     sine_wdata_o,
     output logic         [  SineIndexWidth-1:0]                     sine_raddr_o,
+    // the tower build has no sine table to read
+    // verilator lint_off UNUSEDSIGNAL
     input  logic         [       SineWidth-1:0]                     sine_rdata_i,
+    // verilator lint_on UNUSEDSIGNAL
     // shadow model
     output logic                                                    shd_req_o,
     output logic                                                    shd_write_o,
@@ -93,6 +97,7 @@ module nb_csr
   localparam int unsigned AlgoIndexWidth = $clog2(NumAlgos);
   localparam int unsigned LinkIndexWidth = $clog2(MaxLinks);
   localparam int unsigned NumClassesBuild = (Build == BuildObject) ? NumClasses : 1;
+  localparam bit HasObjectFeatures = (Build == BuildObject);
   localparam logic [15:0] IdMagic = 16'h4E42;
   localparam logic [7:0] IdVersion = 8'd1;
 
@@ -112,6 +117,7 @@ module nb_csr
   localparam logic [ApbAddrWidth-1:0] AddrDefaultAccept = 12'h030;
   localparam logic [ApbAddrWidth-1:0] AddrMask = 12'h034;
   localparam logic [ApbAddrWidth-1:0] AddrVeto = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrDr2Shift = 12'h03C;
   localparam logic [ApbAddrWidth-1:0] AddrIntCause = 12'h040;
   localparam logic [ApbAddrWidth-1:0] AddrIntEnable = 12'h044;
   localparam logic [ApbAddrWidth-1:0] AddrEpoch = 12'h048;
@@ -150,6 +156,7 @@ module nb_csr
     RegDefaultAccept,
     RegMask,
     RegVeto,
+    RegDr2Shift,
     RegIntCause,
     RegIntEnable,
     RegEpoch,
@@ -176,7 +183,6 @@ module nb_csr
   logic [NumLinks-1:0] link_en_q;
   logic [CrossingWidth-1:0] quiet_start_q;
   logic [OrbitLenWidth-1:0] quiet_len_q;
-  logic [PtWidth-1:0] ht_threshold_q;
   algo_vec_t default_word_q;
   logic default_accept_q;
   algo_vec_t mask_q;
@@ -195,9 +201,7 @@ module nb_csr
   logic [NumAlgos-1:0] prescale_clear_q;
   logic counter_clear_q;
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear_q;
-  logic sine_we_q;
-  logic [SineIndexWidth-1:0] sine_addr_q;
-  logic [SineWidth-1:0] sine_wdata_q;
+  logic [SineWidth-1:0] sine_rdata;
 
   // access decode
   reg_e reg_sel;
@@ -232,11 +236,12 @@ module nb_csr
       AddrLinkEn: reg_sel = RegLinkEn;
       AddrQuietStart: reg_sel = RegQuietStart;
       AddrQuietLen: reg_sel = RegQuietLen;
-      AddrHtThreshold: reg_sel = RegHtThreshold;
+      AddrHtThreshold: reg_sel = HasObjectFeatures ? RegHtThreshold : RegNone;
       AddrDefaultWord: reg_sel = RegDefaultWord;
       AddrDefaultAccept: reg_sel = RegDefaultAccept;
       AddrMask: reg_sel = RegMask;
       AddrVeto: reg_sel = RegVeto;
+      AddrDr2Shift: reg_sel = HasObjectFeatures ? RegDr2Shift : RegNone;
       AddrIntCause: reg_sel = RegIntCause;
       AddrIntEnable: reg_sel = RegIntEnable;
       AddrEpoch: reg_sel = RegEpoch;
@@ -255,7 +260,7 @@ module nb_csr
             reg_sel = RegLinkErrors;
           end else if ((apb_paddr_i >> 7) == (AddrPrescale >> 7)) begin
             reg_sel = RegPrescale;
-          end else if ((apb_paddr_i >> 10) == (AddrSine >> 10)) begin
+          end else if (HasObjectFeatures && ((apb_paddr_i >> 10) == (AddrSine >> 10))) begin
             reg_sel = RegSine;
           end else if ((apb_paddr_i >> 11) == (AddrExt >> 11)) begin
             reg_sel = RegExt;
@@ -281,6 +286,8 @@ module nb_csr
           || (wdata_len > OrbitLenWidth'(OrbitLenMax));
     end else if (reg_sel == RegQuietLen) begin
       value_refused = wdata_len > orbit_len_q;
+    end else if (reg_sel == RegResyncDelay) begin
+      value_refused = apb_pwdata_i[ResyncDelayWidth-1:0] < ResyncDelayWidth'(ResyncDelayMin);
     end
   end
 
@@ -332,11 +339,12 @@ module nb_csr
       RegLinkEn: rdata[NumLinks-1:0] = link_en_q;
       RegQuietStart: rdata[CrossingWidth-1:0] = quiet_start_q;
       RegQuietLen: rdata[OrbitLenWidth-1:0] = quiet_len_q;
-      RegHtThreshold: rdata[PtWidth-1:0] = ht_threshold_q;
+      RegHtThreshold: rdata[PtWidth-1:0] = ht_threshold_o;
       RegDefaultWord: rdata = default_word_q;
       RegDefaultAccept: rdata[0] = default_accept_q;
       RegMask: rdata = mask_q;
       RegVeto: rdata = veto_q;
+      RegDr2Shift: rdata[Dr2ShiftWidth-1:0] = dr2_shift_o;
       RegIntCause: rdata[NumIrqCauses-1:0] = int_cause_q;
       RegIntEnable: rdata[NumIrqCauses-1:0] = int_enable_q;
       RegEpoch: rdata[EpochWidth-1:0] = epoch_i;
@@ -361,7 +369,7 @@ module nb_csr
       end
       RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
       RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
-      RegSine: rdata[SineWidth-1:0] = sine_rdata_i;
+      RegSine: rdata[SineWidth-1:0] = sine_rdata;
       RegExt: rdata = ext_rdata_i;
       default: rdata = '0;
     endcase
@@ -373,7 +381,6 @@ module nb_csr
   assign read_refused = (reg_sel == RegNone) || ((reg_sel == RegModelData) && shd_err_i)
       || ((reg_sel == RegExt) && ext_err_i);
   assign apb_prdata_o = (complete && !apb_pwrite_i && !read_refused) ? rdata : '0;
-  assign sine_raddr_o = apb_paddr_i[2+:SineIndexWidth];
 
   // interrupt causes, a set wins over its clear
   always_comb begin
@@ -405,7 +412,6 @@ module nb_csr
       link_en_q        <= '1;
       quiet_start_q    <= '0;
       quiet_len_q      <= '0;
-      ht_threshold_q   <= '0;
       default_word_q   <= '0;
       default_accept_q <= 1'b0;
       mask_q           <= '0;
@@ -438,7 +444,6 @@ module nb_csr
           RegLinkEn: link_en_q <= apb_pwdata_i[NumLinks-1:0];
           RegQuietStart: quiet_start_q <= apb_pwdata_i[CrossingWidth-1:0];
           RegQuietLen: quiet_len_q <= wdata_len;
-          RegHtThreshold: ht_threshold_q <= apb_pwdata_i[PtWidth-1:0];
           RegDefaultWord: default_word_q <= apb_pwdata_i;
           RegDefaultAccept: default_accept_q <= apb_pwdata_i[0];
           RegMask: mask_q <= apb_pwdata_i;
@@ -461,13 +466,9 @@ module nb_csr
       prescale_q       <= '0;
       prescale_clear_q <= '0;
       status_clear_q   <= '0;
-      sine_we_q        <= 1'b0;
-      sine_addr_q      <= '0;
-      sine_wdata_q     <= '0;
     end else begin
       prescale_clear_q <= '0;
       status_clear_q   <= '0;
-      sine_we_q        <= wr && (reg_sel == RegSine);
       if (wr && (reg_sel == RegPrescale)) begin
         prescale_q[algo_index]       <= apb_pwdata_i[PrescaleWidth-1:0];
         prescale_clear_q[algo_index] <= 1'b1;
@@ -475,11 +476,58 @@ module nb_csr
       if (wr && (reg_sel == RegLinkStatus)) begin
         status_clear_q[link_index] <= apb_pwdata_i[LinkStickyBits-1:0];
       end
-      if (wr && (reg_sel == RegSine)) begin
-        sine_addr_q  <= apb_paddr_i[2+:SineIndexWidth];
-        sine_wdata_q <= apb_pwdata_i[SineWidth-1:0];
+    end
+  end
+
+  // object feature registers, absent from the tower build
+  if (HasObjectFeatures) begin : g_features
+
+    logic [PtWidth-1:0] ht_threshold_q;
+    logic [Dr2ShiftWidth-1:0] dr2_shift_q;
+    logic sine_we_q;
+    logic [SineIndexWidth-1:0] sine_addr_q;
+    logic [SineWidth-1:0] sine_wdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ht_threshold_q <= '0;
+        dr2_shift_q    <= '0;
+        sine_we_q      <= 1'b0;
+        sine_addr_q    <= '0;
+        sine_wdata_q   <= '0;
+      end else begin
+        sine_we_q <= wr && (reg_sel == RegSine);
+        if (wr && (reg_sel == RegHtThreshold)) begin
+          ht_threshold_q <= apb_pwdata_i[PtWidth-1:0];
+        end
+        if (wr && (reg_sel == RegDr2Shift)) begin
+          dr2_shift_q <= apb_pwdata_i[Dr2ShiftWidth-1:0];
+        end
+        if (wr && (reg_sel == RegSine)) begin
+          sine_addr_q  <= apb_paddr_i[2+:SineIndexWidth];
+          sine_wdata_q <= apb_pwdata_i[SineWidth-1:0];
+        end
       end
     end
+
+    assign ht_threshold_o = ht_threshold_q;
+    assign dr2_shift_o    = dr2_shift_q;
+    assign sine_we_o      = sine_we_q;
+    assign sine_addr_o    = sine_addr_q;
+    assign sine_wdata_o   = sine_wdata_q;
+    assign sine_raddr_o   = apb_paddr_i[2+:SineIndexWidth];
+    assign sine_rdata     = sine_rdata_i;
+
+  end else begin : g_no_features
+
+    assign ht_threshold_o = '0;
+    assign dr2_shift_o    = '0;
+    assign sine_we_o      = 1'b0;
+    assign sine_addr_o    = '0;
+    assign sine_wdata_o   = '0;
+    assign sine_raddr_o   = '0;
+    assign sine_rdata     = '0;
+
   end
 
   // monitor and spy registers
@@ -499,7 +547,6 @@ module nb_csr
   assign link_en_o = link_en_q;
   assign quiet_start_o = quiet_start_q;
   assign quiet_len_o = quiet_len_q;
-  assign ht_threshold_o = ht_threshold_q;
   assign default_word_o = default_word_q;
   assign default_accept_o = default_accept_q;
   assign mask_o = mask_q;
@@ -508,9 +555,6 @@ module nb_csr
   assign prescale_clear_o = prescale_clear_q;
   assign counter_clear_o = counter_clear_q;
   assign status_clear_o = status_clear_q;
-  assign sine_we_o = sine_we_q;
-  assign sine_addr_o = sine_addr_q;
-  assign sine_wdata_o = sine_wdata_q;
 
   // checks
   // the disable condition of each check reads the reset synchronously

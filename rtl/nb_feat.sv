@@ -16,14 +16,15 @@ module nb_feat
     input  payload_t                          evt_payload_i,
     // verilator lint_on UNUSEDSIGNAL
     input  tag_t                              evt_tag_i,
-    // the tower build computes no HT, so only the object build reads the threshold
+    // the tower build has no object features, so only the object build reads these
     // verilator lint_off UNUSEDSIGNAL
     input  logic         [       PtWidth-1:0] ht_threshold_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [ Dr2ShiftWidth-1:0] dr2_shift_i,
     input  logic                              sine_we_i,
     input  logic         [SineIndexWidth-1:0] sine_addr_i,
     input  logic         [     SineWidth-1:0] sine_wdata_i,
     input  logic         [SineIndexWidth-1:0] sine_raddr_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic         [     SineWidth-1:0] sine_rdata_o,
     output logic                              fv_valid_o,
     output feature_vec_t                      fv_o,
@@ -37,29 +38,14 @@ module nb_feat
     return {~value[FeatureWidth-1], value[FeatureWidth-2:0]};
   endfunction
 
-  // the tower build reads the table only through the SINE registers
-  // verilator lint_off UNUSEDSIGNAL
-  sine_table_t sine_table;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // sine table, present in both builds for register readback
-  nb_feat_sine u_sine (
-      .clk_i,
-      .rst_ni,
-      .write_i      (sine_we_i),
-      .write_index_i(sine_addr_i),
-      .write_data_i (sine_wdata_i),
-      .read_index_i (sine_raddr_i),
-      .read_data_o  (sine_rdata_o),
-      .table_o      (sine_table)
-  );
-
   if (Build == BuildObject) begin : g_object
 
     localparam int unsigned PairRanks = 4;
     localparam int unsigned RankedDelay = LatFeatObj - LatSort - 1;
     localparam int unsigned PairLatency = 3;
     localparam int unsigned MhtLatency = SlotCycles + 2;
+
+    sine_table_t sine_table;
 
     object_set_t objects;
     logic [NumObjects-1:0][PtWidth-1:0] object_pt;
@@ -90,6 +76,18 @@ module nb_feat
 
     feature_vec_t fv_d;
     feature_vec_t fv_q;
+
+    // sine table
+    nb_feat_sine u_sine (
+        .clk_i,
+        .rst_ni,
+        .write_i      (sine_we_i),
+        .write_index_i(sine_addr_i),
+        .write_data_i (sine_wdata_i),
+        .read_index_i (sine_raddr_i),
+        .read_data_o  (sine_rdata_o),
+        .table_o      (sine_table)
+    );
 
     // object unpacking
     for (genvar object = 0; object < NumObjects; object++) begin : g_unpack
@@ -126,6 +124,7 @@ module nb_feat
         .clk_i,
         .rst_ni,
         .valid_i(sort_valid),
+        .shift_i(dr2_shift_i),
         .eta_i  (pair_eta),
         .phi_i  (pair_phi),
         .valid_o(pair_valid),
@@ -200,11 +199,15 @@ module nb_feat
   end else begin : g_tower
 
     // the 64 sums are the features, passed on in the same cycle
-    assign fv_valid_o = evt_valid_i;
-    assign fv_o       = feature_vec_t'(evt_payload_i);
-    assign fv_tag_o   = evt_tag_i;
+    assign fv_valid_o   = evt_valid_i;
+    assign fv_o         = feature_vec_t'(evt_payload_i);
+    assign fv_tag_o     = evt_tag_i;
+
+    // no sine table in this build
+    assign sine_rdata_o = '0;
 
     `NB_ASSERT_INIT(NoLatency, LatFeatTwr == 0)
+    `NB_ASSERT_NEVER(NoSineWrite, sine_we_i)
 
   end
 

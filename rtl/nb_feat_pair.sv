@@ -5,17 +5,18 @@ module nb_feat_pair
 #(
     parameter int unsigned PairRanks = 4
 ) (
-    input  logic                                   clk_i,
+    input  logic                                       clk_i,
     // assertions sample the reset in their disable condition, the flops use it asynchronously
     // verilator lint_off SYNCASYNCNET
-    input  logic                                   rst_ni,
+    input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                   valid_i,
-    input  logic [PairRanks-1:0][    EtaWidth-1:0] eta_i,
-    input  logic [PairRanks-1:0][    PhiWidth-1:0] phi_i,
-    output logic                                   valid_o,
-    output logic [ NumPairs-1:0][    PhiWidth-1:0] dphi_o,
-    output logic [ NumPairs-1:0][FeatureWidth-1:0] dr2_o
+    input  logic                                       valid_i,
+    input  logic [Dr2ShiftWidth-1:0]                   shift_i,
+    input  logic [    PairRanks-1:0][    EtaWidth-1:0] eta_i,
+    input  logic [    PairRanks-1:0][    PhiWidth-1:0] phi_i,
+    output logic                                       valid_o,
+    output logic [     NumPairs-1:0][    PhiWidth-1:0] dphi_o,
+    output logic [     NumPairs-1:0][FeatureWidth-1:0] dr2_o
 );
 
   localparam int unsigned DetaWidth = EtaWidth + 1;
@@ -44,6 +45,11 @@ module nb_feat_pair
   logic [NumPairs-1:0][Dphi2Width-1:0] dphi2_q;
 
   logic [NumPairs-1:0][Dr2SumWidth-1:0] dr2_sum;
+  logic [NumPairs-1:0][FeatureWidth-1:0] dr2_shifted;
+  logic [NumPairs-1:0] dr2_over;
+  logic [Dr2ShiftWidth-1:0] shift_q;
+  logic [Dr2SumWidth-1:FeatureWidth] over_mask_d;
+  logic [Dr2SumWidth-1:FeatureWidth] over_mask_q;
   dphi_t [NumPairs-1:0] dphi_out_q;
   logic [NumPairs-1:0][FeatureWidth-1:0] dr2_out_q;
 
@@ -81,18 +87,38 @@ module nb_feat_pair
     end
   end
 
-  // stage 3: sum and saturate
+  // shift and saturation mask
+  // the shifted sum saturates when any bit of the sum from FeatureWidth + shift up is set, so the
+  // mask test runs beside the shifter rather than after it
+  always_comb begin
+    for (int bit_index = FeatureWidth; bit_index < Dr2SumWidth; bit_index++) begin
+      over_mask_d[bit_index] = (bit_index >= FeatureWidth + int'(shift_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q     <= '0;
+      over_mask_q <= '0;
+    end else begin
+      shift_q     <= shift_i;
+      over_mask_q <= over_mask_d;
+    end
+  end
+
+  // stage 3: sum, shift and saturate
   always_comb begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      dr2_sum[pair] = Dr2SumWidth'(deta2_q[pair]) + Dr2SumWidth'(dphi2_q[pair]);
+      dr2_sum[pair]     = Dr2SumWidth'(deta2_q[pair]) + Dr2SumWidth'(dphi2_q[pair]);
+      dr2_shifted[pair] = FeatureWidth'(dr2_sum[pair] >> shift_q);
+      dr2_over[pair]    = |(dr2_sum[pair][Dr2SumWidth-1:FeatureWidth] & over_mask_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NumPairs; pair++) begin
       dphi_out_q[pair] <= dphi_square_q[pair];
-      dr2_out_q[pair]  <= (|dr2_sum[pair][Dr2SumWidth-1:FeatureWidth]) ?
-          {FeatureWidth{1'b1}} : dr2_sum[pair][FeatureWidth-1:0];
+      dr2_out_q[pair]  <= dr2_over[pair] ? {FeatureWidth{1'b1}} : dr2_shifted[pair];
     end
   end
 
@@ -103,6 +129,7 @@ module nb_feat_pair
   // assertions
   `NB_ASSERT_KNOWN(ValidKnown, valid_i)
   `NB_ASSERT(InputsKnown, valid_i |-> !$isunknown({eta_i, phi_i}))
+  `NB_ASSERT_KNOWN(ShiftKnown, shift_i)
   `NB_ASSERT(OutputsKnown, valid_o |-> !$isunknown({dphi_o, dr2_o}))
   `NB_ASSERT_INIT(PairsFit, PairRanks * (PairRanks - 1) == 2 * NumPairs)
 

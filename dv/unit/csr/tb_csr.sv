@@ -1,10 +1,15 @@
 module tb_csr
   import nb_pkg::*;
-;
+#(
+    parameter int unsigned BuildSel = 0
+);
 
-  localparam build_e Build = BuildObject;
+  localparam build_e Build = build_e'(BuildSel);
+  localparam bit Tower = (Build == BuildTower);
   localparam int unsigned NumTrees = 8;
-  localparam int unsigned NumLinks = 4;
+  localparam int unsigned NumLinks = Tower ? TwrLinks : ObjLinks;
+  localparam logic [31:0] LinkMask = (32'h1 << NumLinks) - 1;
+  localparam int unsigned NumClassesBuild = Tower ? 1 : NumClasses;
   localparam int unsigned TreeRows = 2 * NumTrees;
   localparam int unsigned WatchdogCycles = 200000;
 
@@ -39,7 +44,8 @@ module tb_csr
   logic [12:0] orbit_len, quiet_len;
   logic [7:0] resync_delay, sine_addr, sine_raddr;
   logic [ 5:0] out_delay;
-  logic [ 3:0] link_en;
+  logic [NumLinks-1:0] link_en;
+  logic [Dr2ShiftWidth-1:0] dr2_shift;
   logic [11:0] quiet_start;
   logic [15:0] ht_threshold, sine_wdata, sine_rdata;
   algo_vec_t default_word, mask, veto, prescale_clear;
@@ -117,6 +123,7 @@ module tb_csr
       .quiet_start_o      (quiet_start),
       .quiet_len_o        (quiet_len),
       .ht_threshold_o     (ht_threshold),
+      .dr2_shift_o        (dr2_shift),
       .default_word_o     (default_word),
       .default_accept_o   (default_accept),
       .mask_o             (mask),
@@ -198,7 +205,13 @@ module tb_csr
 
   // sine table as the feature unit holds it
   logic [15:0] sine_table[256];
-  always @(posedge clk) if (sine_we) sine_table[sine_addr] <= sine_wdata;
+  int unsigned sine_writes = 0;
+  always @(posedge clk) begin
+    if (sine_we) begin
+      sine_table[sine_addr] <= sine_wdata;
+      sine_writes++;
+    end
+  end
   assign sine_rdata = sine_table[sine_raddr];
 
   always #1 clk = ~clk;
@@ -278,22 +291,26 @@ module tb_csr
     regs.push_back(r);
   endfunction
 
+  // registers of the object features, unmapped in the tower build
+  int unsigned feature_addrs[$] = '{'h028, 'h03C, 'h400, 'h404, 'h600, 'h7FC};
+
   initial begin
-    add('h000, KindRo, 0, 32'h4E42_0100);
-    add('h004, KindRo, 0, NumTrees | (4 << 9) | (4 << 12));
+    add('h000, KindRo, 0, 32'h4E42_0100 | 32'(Tower));
+    add('h004, KindRo, 0, NumTrees | (NumLinks << 9) | (NumClassesBuild << 12));
     add('h008, KindCtrl, 32'h1, 0);
     add('h00C, KindRo, 0, 0);
     add('h010, KindRwt, 32'h1FFF, 3564);
-    add('h014, KindRwt, 32'hFF, 16);
+    add('h014, KindRwt, 32'hFF, 20);
     add('h018, KindRwt, 32'h3F, 0);
-    add('h01C, KindRwt, 32'hF, 32'hF);
+    add('h01C, KindRwt, LinkMask, LinkMask);
     add('h020, KindRwt, 32'hFFF, 0);
     add('h024, KindRwt, 32'h1FFF, 0);
-    add('h028, KindRw, 32'hFFFF, 0);
+    if (!Tower) add('h028, KindRw, 32'hFFFF, 0);
     add('h02C, KindRw, 32'hFFFF_FFFF, 0);
     add('h030, KindRw, 32'h1, 0);
     add('h034, KindRw, 32'hFFFF_FFFF, 0);
     add('h038, KindRw, 32'hFFFF_FFFF, 0);
+    if (!Tower) add('h03C, KindRw, 32'hF, 0);
     add('h040, KindW1c, 32'hFF, 0);
     add('h044, KindRw, 32'hFF, 0);
     add('h048, KindRo, 0, 0);
@@ -319,7 +336,8 @@ module tb_csr
   // tests
   task automatic test_reset_values();
     foreach (regs[i]) rd(regs[i].addr, regs[i].reset);
-    check(enable == 0 && orbit_len == 3564 && resync_delay == 16 && link_en == 4'hF, "outputs");
+    check(enable == 0 && orbit_len == 3564 && resync_delay == 20 && link_en == LinkMask, "outputs");
+    check(ht_threshold == 0 && dr2_shift == 0 && !sine_we, "feature outputs");
     check(!irq, "no interrupt");
   endtask
 
@@ -331,6 +349,7 @@ module tb_csr
       state = state * 1103515245 + 12345;
       value = state;
       if (regs[i].addr == 'h010) value = 100 + (state % 1000);
+      if (regs[i].addr == 'h014) value = (state & ~32'hFF) | (ResyncDelayMin + state % 239);
       if (regs[i].addr == 'h024) value = state % 16;
       wr(regs[i].addr, value);
       case (regs[i].kind)
@@ -353,14 +372,20 @@ module tb_csr
     wr('h020, 1000);
     wr('h008, 1);
     foreach (regs[i]) if (regs[i].kind == KindRwt) wr(regs[i].addr, 32'h5, 1);
+    wr('h014, 40, 1);
     rd('h010, 200);
     rd('h024, 50);
     rd('h014, 33);
     rd('h018, 7);
-    rd('h01C, 3);
+    rd('h01C, 3 & LinkMask);
     rd('h020, 1000);
-    wr('h028, 32'h1234);
-    rd('h028, 32'h1234);
+    check(resync_delay == 33 && link_en == (3 & LinkMask), "refused writes leave the outputs");
+    if (!Tower) begin
+      wr('h028, 32'h1234);
+      rd('h028, 32'h1234);
+      wr('h03C, 32'h9);
+      rd('h03C, 32'h9);
+    end
     wr('h008, 0);
     // value checks
     wr('h010, 15, 1);
@@ -401,7 +426,7 @@ module tb_csr
 
   task automatic test_unmapped();
     int unsigned addrs[$] = '{
-        'h03C,
+        'h070,
         'h068,
         'h07C,
         'h0A0,
@@ -413,6 +438,7 @@ module tb_csr
         'h013,
         'h083
     };
+    if (Tower) addrs = {addrs, feature_addrs, 'h084, 'h08C, 'h094, 'h09C};
     foreach (addrs[i]) begin
       rd(addrs[i], 0, 1);
       wr(addrs[i], 32'hFFFF_FFFF, 1);
@@ -602,26 +628,113 @@ module tb_csr
     check(!sw_resync, "resync is a pulse");
     wr('h008, 0);
     // sine table
-    for (int i = 0; i < 256; i += 37) wr('h400 + 4 * i, 32'hABC0_0000 | i * 3);
-    for (int i = 0; i < 256; i += 37) rd('h400 + 4 * i, i * 3);
-    // link status clear and readback
-    link_status[2].late = 1;
-    link_status[2].locked = 1;
-    link_status[2].lead = 2;
-    link_status[2].beat3_phase = 3;
-    link_errors[2] = 16'h99;
-    rd('h088, 32'h2708);
-    rd('h098, 32'h99);
+    if (!Tower) begin
+      for (int i = 0; i < 256; i += 37) wr('h400 + 4 * i, 32'hABC0_0000 | i * 3);
+      for (int i = 0; i < 256; i += 37) rd('h400 + 4 * i, i * 3);
+    end
+    // link status clear and readback, on the last link
+    link_status[NumLinks-1].late = 1;
+    link_status[NumLinks-1].locked = 1;
+    link_status[NumLinks-1].lead = 2;
+    link_status[NumLinks-1].beat3_phase = 3;
+    link_errors[NumLinks-1] = 16'h99;
+    rd('h080 + 4 * (NumLinks - 1), 32'h2708);
+    rd('h090 + 4 * (NumLinks - 1), 32'h99);
     fork
-      wr('h088, 32'h8);
+      wr('h080 + 4 * (NumLinks - 1), 32'h8);
       begin
         @(posedge clk);
         @(posedge clk);
         #0.1;
-        check(status_clear[2] == 5'h8 && status_clear[1] == 0, "status clear pulse");
+        check(status_clear[NumLinks-1] == 5'h8, "status clear pulse");
+        for (int l = 0; l < NumLinks - 1; l++) begin
+          check(status_clear[l] == 0, "other links not cleared");
+        end
       end
     join
     tick();
+  endtask
+
+  // the run-start alignment needs at least ResyncDelayMin cycles, smaller values are refused
+  task automatic test_resync_delay();
+    rd('h014, 20);
+    check(resync_delay == 20, "reset value at the output");
+    wr('h014, 16, 1);
+    rd('h014, 20);
+    check(resync_delay == 20, "16 refused, value kept");
+    wr('h014, 0, 1);
+    wr('h014, 32'h100, 1);
+    rd('h014, 20);
+    wr('h014, 17);
+    rd('h014, 17);
+    check(resync_delay == 17, "17 accepted");
+    wr('h014, 16, 1);
+    rd('h014, 17);
+    wr('h014, 255);
+    rd('h014, 255);
+    check(resync_delay == 255, "255 accepted");
+    // the reserved bits take no part in the check
+    wr('h014, 32'hFFFF_FF12);
+    rd('h014, 32'h12);
+    wr('h014, 32'hFFFF_FF10, 1);
+    rd('h014, 32'h12);
+    // refused while enabled, whatever the value
+    wr('h008, 1);
+    wr('h014, 100, 1);
+    wr('h014, 3, 1);
+    rd('h014, 32'h12);
+    wr('h008, 0);
+    wr('h014, 100);
+    rd('h014, 100);
+    check(resync_delay == 100, "accepted after disable");
+    do_reset();
+    rd('h014, 20);
+  endtask
+
+  // HT_THRESHOLD, DR2_SHIFT and SINE exist only in the object build
+  task automatic test_feature_regs();
+    int unsigned writes_before;
+    for (int i = 0; i < 256; i++) sine_table[i] = 16'hC000 | 16'(i);
+    writes_before = sine_writes;
+    if (Tower) begin
+      foreach (feature_addrs[i]) begin
+        wr(feature_addrs[i], 32'hFFFF_FFFF, 1);
+        rd(feature_addrs[i], 0, 1);
+        wr(feature_addrs[i], 32'h0000_0007, 1);
+        rd(feature_addrs[i], 0, 1);
+      end
+      wr('h008, 1);
+      foreach (feature_addrs[i]) wr(feature_addrs[i], 32'h5, 1);
+      wr('h008, 0);
+      check(ht_threshold == 0 && dr2_shift == 0, "no feature register at the outputs");
+      check(sine_writes == writes_before, "no sine table write");
+      check(sine_raddr == 0 && sine_addr == 0 && sine_wdata == 0, "sine port tied off");
+    end else begin
+      for (int shift = 0; shift < 16; shift++) begin
+        wr('h03C, 32'hFFFF_FFF0 | shift);
+        rd('h03C, shift);
+        check(dr2_shift == 4'(shift), $sformatf("DR2_SHIFT %0d at the output", shift));
+      end
+      wr('h03C, 6);
+      wr('h028, 32'hDEAD_BEEF);
+      rd('h028, 32'hBEEF);
+      check(ht_threshold == 16'hBEEF, "HT_THRESHOLD at the output");
+      // written at any time, also while enabled
+      wr('h008, 1);
+      wr('h03C, 15);
+      rd('h03C, 15);
+      wr('h028, 100);
+      rd('h028, 100);
+      wr('h404, 32'h1234_5678);
+      rd('h404, 32'h5678);
+      wr('h008, 0);
+      check(sine_writes == writes_before + 1, "one sine table write");
+      rd('h7FC, 32'hC0FF);
+      do_reset();
+      rd('h03C, 0);
+      rd('h028, 0);
+      check(dr2_shift == 0 && ht_threshold == 0, "feature registers reset");
+    end
   endtask
 
   task automatic test_first_cycle();
@@ -701,6 +814,8 @@ module tb_csr
       "interrupts": test_interrupts();
       "model_data": test_model_data();
       "pulses": test_pulses();
+      "resync_delay": test_resync_delay();
+      "feature_regs": test_feature_regs();
       "first_cycle": test_first_cycle();
       "reset_access": test_reset_access();
       default: begin

@@ -7,3 +7,5 @@ UNIT_TESTS += unit/csr:pulses
 UNIT_TESTS += unit/csr:first_cycle
 UNIT_TESTS += unit/csr:reset_access
 UNIT_TESTS += unit/csr:ext
+UNIT_TESTS += unit/csr:resync_delay
+UNIT_TESTS += unit/csr:feature_regs

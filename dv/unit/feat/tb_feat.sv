@@ -5,6 +5,7 @@ module tb_feat;
   localparam int unsigned WatchdogCycles = 1000000;
   localparam int unsigned MaxReported = 12;
   localparam int unsigned AddrHtThreshold = 'h028;
+  localparam int unsigned AddrDr2Shift = 'h03C;
   localparam int unsigned AddrSine = 'h400;
   localparam int unsigned ModelTrees = 128;
 
@@ -12,6 +13,10 @@ module tb_feat;
   localparam feature_t CodeDphiMax = 16'h87ff;
   localparam feature_t CodeMin = 16'h0000;
   localparam feature_t CodeMax = 16'hffff;
+
+  // largest exact deltaR squared, 4095^2 + 2048^2
+  localparam int unsigned Dr2SumMax = 20963329;
+  localparam int unsigned NumShifts = 1 << Dr2ShiftWidth;
 
   typedef logic [PtWidth-1:0] pt_t;
   typedef logic [PhiWidth-1:0] phi_t;
@@ -22,6 +27,7 @@ module tb_feat;
     int unsigned  index;
     payload_t     payload;
     pt_t          threshold;
+    int unsigned  shift;
     feature_vec_t features;
     tag_t         tag;
   } expect_t;
@@ -33,6 +39,7 @@ module tb_feat;
   payload_t evt_payload = '0;
   tag_t evt_tag = '0;
   pt_t ht_threshold = '0;
+  logic [Dr2ShiftWidth-1:0] dr2_shift = '0;
   logic sine_we = 1'b0;
   logic [SineIndexWidth-1:0] sine_addr = '0;
   logic [SineWidth-1:0] sine_wdata = '0;
@@ -75,6 +82,10 @@ module tb_feat;
   int unsigned seen_mht_min[2];
   int unsigned seen_mht_max[2];
   int unsigned seen_mht_inside[2];
+  int unsigned seen_shift_sat[NumShifts];
+  int unsigned seen_shift_below[NumShifts];
+  int unsigned seen_shift_extreme[NumShifts];
+  int unsigned seen_shift_dphi_min[NumShifts];
 
   always #5 clk = ~clk;
 
@@ -87,6 +98,7 @@ module tb_feat;
       .evt_payload_i (evt_payload),
       .evt_tag_i     (evt_tag),
       .ht_threshold_i(ht_threshold),
+      .dr2_shift_i   (dr2_shift),
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),
@@ -97,6 +109,7 @@ module tb_feat;
       .fv_tag_o      (obj_fv_tag)
   );
 
+  // the tower build has no object feature registers, so its ports are tied off as in the core
   nb_feat #(
       .Build(BuildTower)
   ) u_twr (
@@ -105,11 +118,12 @@ module tb_feat;
       .evt_valid_i   (twr_valid),
       .evt_payload_i (twr_payload),
       .evt_tag_i     (twr_tag),
-      .ht_threshold_i(ht_threshold),
-      .sine_we_i     (sine_we),
-      .sine_addr_i   (sine_addr),
-      .sine_wdata_i  (sine_wdata),
-      .sine_raddr_i  (sine_raddr),
+      .ht_threshold_i('0),
+      .dr2_shift_i   ('0),
+      .sine_we_i     (1'b0),
+      .sine_addr_i   ('0),
+      .sine_wdata_i  ('0),
+      .sine_raddr_i  ('0),
       .sine_rdata_o  (twr_sine_rdata),
       .fv_valid_o    (twr_fv_valid),
       .fv_o          (twr_fv),
@@ -200,6 +214,11 @@ module tb_feat;
     nbm_reg_write(AddrHtThreshold, int'(value));
   endfunction
 
+  function automatic void set_shift(int unsigned value);
+    dr2_shift = Dr2ShiftWidth'(value);
+    nbm_reg_write(AddrDr2Shift, int'(value));
+  endfunction
+
   function automatic void write_sine(int unsigned index, logic [SineWidth-1:0] value);
     sine_we    = 1'b1;
     sine_addr  = SineIndexWidth'(index);
@@ -213,6 +232,15 @@ module tb_feat;
       if (features[FeatDphiBase+k] == CodeDphiMax) seen_dphi_max[k]++;
       if (features[FeatDr2Base+k] == CodeMax) seen_dr2_sat++;
       if (features[FeatDr2Base+k] inside {[16'hfff0 : 16'hfffe]}) seen_dr2_below++;
+    end
+    for (int k = 0; k < NumPairs; k++) begin
+      if (features[FeatDr2Base+k] == CodeMax) seen_shift_sat[dr2_shift]++;
+      if (features[FeatDr2Base+k] inside {[16'hff00 : 16'hfffe]}) seen_shift_below[dr2_shift]++;
+      if (features[FeatDr2Base+k] == feature_t'((Dr2SumMax >> dr2_shift) > 65535 ? 65535
+          : (Dr2SumMax >> dr2_shift))) begin
+        seen_shift_extreme[dr2_shift]++;
+      end
+      if (features[FeatDphiBase+k] == CodeDphiMin) seen_shift_dphi_min[dr2_shift]++;
     end
     if (features[FeatHt] == CodeMax) seen_ht_sat++;
     for (int axis = 0; axis < 2; axis++) begin
@@ -234,6 +262,7 @@ module tb_feat;
     entry.index     = sent;
     entry.payload   = payload;
     entry.threshold = ht_threshold;
+    entry.shift     = dr2_shift;
     entry.features  = feature_vec_t'(features);
     entry.tag       = evt_tag;
     count_corners(entry.features);
@@ -267,8 +296,8 @@ module tb_feat;
   function automatic void report_event(expect_t head);
     if (reported_events < 3) begin
       reported_events++;
-      $display("  event %0d stimulus: threshold %0d payload %h", head.index, head.threshold,
-               head.payload);
+      $display("  event %0d stimulus: threshold %0d shift %0d payload %h", head.index,
+               head.threshold, head.shift, head.payload);
     end
   endfunction
 
@@ -344,16 +373,14 @@ module tb_feat;
       foreach (sine_shadow[i]) sine_shadow[i] <= '0;
     end else begin
       checks++;
-      if (obj_sine_rdata !== sine_shadow[sine_raddr] || twr_sine_rdata !== sine_shadow[sine_raddr])
-      begin
+      if (obj_sine_rdata !== sine_shadow[sine_raddr]) begin
         fail($sformatf(
-             "SINE[%0d] reads %h / %h, expected %h",
-             sine_raddr,
-             obj_sine_rdata,
-             twr_sine_rdata,
-             sine_shadow[sine_raddr]
+             "SINE[%0d] reads %h, expected %h", sine_raddr, obj_sine_rdata, sine_shadow[sine_raddr]
              ));
       end
+      checks++;
+      if (twr_sine_rdata !== '0)
+        fail($sformatf("tower sine read port %h, expected 0", twr_sine_rdata));
       if (sine_we) sine_shadow[sine_addr] <= sine_wdata;
     end
   end
@@ -458,6 +485,125 @@ module tb_feat;
       phi = '{phi_t'(0), phi_t'(2048), phi_t'(0), phi_t'(0)};
       event_slot(pack_payload(top_four(eta, phi)));
     end
+  endtask
+
+  // the shift is changed only once the pipeline holds no event
+  task automatic change_shift(int unsigned value);
+    idle(LatFeatObj + 1);
+    next_cycle();
+    set_shift(value);
+  endtask
+
+  // ranks i and j of one pair get the given separation, the other two ranks random
+  task automatic send_separation(int unsigned pair, int deta, int dphi);
+    int first[NumPairs] = '{0, 0, 0, 1, 1, 2};
+    int second[NumPairs] = '{1, 2, 3, 2, 3, 3};
+    eta_t eta[4];
+    phi_t phi[4];
+    foreach (eta[r]) begin
+      eta[r] = eta_t'(rand32());
+      phi[r] = phi_t'(rand32());
+    end
+    // deta = eta_i - eta_j within -2048 to 2047 on both sides
+    if (deta >= 0) begin
+      eta[first[pair]]  = eta_t'(deta - 2048);
+      eta[second[pair]] = eta_t'(-2048);
+    end else begin
+      eta[first[pair]]  = eta_t'(-2048);
+      eta[second[pair]] = eta_t'(-2048 - deta);
+    end
+    phi[second[pair]] = phi_t'(rand32());
+    phi[first[pair]]  = phi[second[pair]] + phi_t'(dphi);
+    event_slot(pack_payload(top_four(eta, phi)));
+  endtask
+
+  // separations whose exact sums lie closest below and at or above a bound
+  task automatic find_around(longint bound, output int below_eta, output int below_phi,
+                             output int above_eta, output int above_phi, output bit found_above);
+    longint best_below = -1;
+    longint best_above = 64'h7fff_ffff_ffff;
+    below_eta = 0;
+    below_phi = 0;
+    above_eta = 0;
+    above_phi = 0;
+    for (int deta = 0; deta <= 4095; deta++) begin
+      longint rest = bound - 1 - longint'(deta) * deta;
+      int dphi;
+      if (rest < 0) begin
+        dphi = -1;
+      end else begin
+        dphi = int'($floor($sqrt(real'(rest))));
+        while (longint'(dphi) * dphi > rest) dphi--;
+        while (longint'(dphi + 1) * (dphi + 1) <= rest) dphi++;
+        if (dphi > 2048) dphi = 2048;
+      end
+      if (dphi >= 0) begin
+        longint sum = longint'(deta) * deta + longint'(dphi) * dphi;
+        if (sum > best_below) begin
+          best_below = sum;
+          below_eta  = deta;
+          below_phi  = dphi;
+        end
+      end
+      if (dphi + 1 <= 2048) begin
+        longint sum = longint'(deta) * deta + longint'(dphi + 1) * (dphi + 1);
+        if (sum < best_above) begin
+          best_above = sum;
+          above_eta  = deta;
+          above_phi  = dphi + 1;
+        end
+      end
+    end
+    found_above = best_above >= bound && best_above <= Dr2SumMax;
+  endtask
+
+  task automatic test_dr2_shift();
+    int unsigned shifts[$] = '{0, 15, 6, 8, 9, 1, 7, 14};
+    int etas[10] = '{-2048, -213, -142, -1, 0, 1, 142, 213, 255, 2047};
+    int phis[11] = '{0, 1, 22, 142, 213, 256, 2048, 4095, 3883, 3954, 3840};
+    load_standard_table();
+    for (int extra = 0; extra < NumShifts; extra++) shifts.push_back(extra);
+    foreach (shifts[n]) begin
+      int unsigned shift = shifts[n];
+      change_shift(shift);
+      // on each side of the saturation bound and of the largest unsaturated code
+      for (int top = 65535; top <= 65536; top++) begin
+        int below_eta, below_phi, above_eta, above_phi;
+        bit found_above;
+        find_around(longint'(top) << shift, below_eta, below_phi, above_eta, above_phi,
+                    found_above);
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          int sign = (pair % 2 == 0) ? 1 : -1;
+          send_separation(pair, sign * below_eta, below_phi);
+          send_separation(pair, -sign * below_eta, -below_phi);
+          if (found_above) begin
+            send_separation(pair, sign * above_eta, above_phi);
+            send_separation(pair, -sign * above_eta, -above_phi);
+          end
+        end
+      end
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        // delta-phi of -2048 alone and at the largest delta-eta
+        send_separation(pair, 0, 2048);
+        send_separation(pair, 4095, 2048);
+        send_separation(pair, -4095, 2048);
+        send_separation(pair, 4095, 0);
+        send_separation(pair, 0, 0);
+        send_separation(pair, 1, -1);
+      end
+      for (int k = 0; k < 150; k++) begin
+        eta_t eta[4];
+        phi_t phi[4];
+        foreach (eta[r]) begin
+          eta[r] = eta_t'(etas[rand_below(10)]);
+          phi[r] = phi_t'(phis[rand_below(11)]);
+        end
+        event_slot(pack_payload(top_four(eta, phi)));
+        event_slot(pack_payload(random_set()));
+      end
+    end
+    change_shift(0);
+    run_random(200);
   endtask
 
   task automatic test_ht_sat();
@@ -688,6 +834,12 @@ module tb_feat;
       seen_dphi_min[k] = 0;
       seen_dphi_max[k] = 0;
     end
+    foreach (seen_shift_sat[k]) begin
+      seen_shift_sat[k] = 0;
+      seen_shift_below[k] = 0;
+      seen_shift_extreme[k] = 0;
+      seen_shift_dphi_min[k] = 0;
+    end
     foreach (seen_mht_min[a]) begin
       seen_mht_min[a] = 0;
       seen_mht_max[a] = 0;
@@ -719,6 +871,18 @@ module tb_feat;
         test_dr2_sat();
         require("dr2 saturated", seen_dr2_sat);
         require("dr2 just below saturation", seen_dr2_below);
+      end
+      "dr2_shift": begin
+        test_dr2_shift();
+        for (int shift = 0; shift < NumShifts; shift++) begin
+          require($sformatf("shift %0d: largest sum", shift), seen_shift_extreme[shift]);
+          require($sformatf("shift %0d: dphi -2048", shift), seen_shift_dphi_min[shift]);
+          // the largest sum reaches 65535 << shift only up to shift 8
+          if (shift <= 8) begin
+            require($sformatf("shift %0d: code just below 65535", shift), seen_shift_below[shift]);
+            require($sformatf("shift %0d: saturated", shift), seen_shift_sat[shift]);
+          end
+        end
       end
       "ht_sat": begin
         test_ht_sat();

@@ -1,0 +1,11 @@
+UNIT_TESTS += unit/csr_twr:reset_values
+UNIT_TESTS += unit/csr_twr:access
+UNIT_TESTS += unit/csr_twr:unmapped
+UNIT_TESTS += unit/csr_twr:interrupts
+UNIT_TESTS += unit/csr_twr:model_data
+UNIT_TESTS += unit/csr_twr:pulses
+UNIT_TESTS += unit/csr_twr:first_cycle
+UNIT_TESTS += unit/csr_twr:reset_access
+UNIT_TESTS += unit/csr_twr:ext
+UNIT_TESTS += unit/csr_twr:resync_delay
+UNIT_TESTS += unit/csr_twr:feature_regs
