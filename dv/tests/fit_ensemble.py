@@ -9,9 +9,10 @@ one hard unbalanced object (3). Every event holds 4 to 10 soft background
 objects, the signal classes add their own objects, and the objects are
 placed in random slots of the 16. Features are computed by the reference
 model (dv/model/nb_model.c, built into a shared library in DIR, default
-build/model) with HT_THRESHOLD 100 and the sine table that software
-normally loads. Testbenches must program the same two settings and enable
-all four links.
+build/model) with HT_THRESHOLD 100, DR2_SHIFT 6 and the sine table that
+software normally loads. Testbenches must program the same three settings
+and enable all four links. With DR2_SHIFT 6 a deltaR squared feature
+saturates only for a pair 2048 or more codes apart.
 
 The ensemble has 128 trees of depth 5 fitted by gradient boosting on the
 logistic loss, one booster of 32 trees per class (class c against the
@@ -60,6 +61,8 @@ L2 = 1.0
 MIN_CHILD_HESSIAN = 2.0
 MAX_BINS = 64
 HT_THRESHOLD = 100
+DR2_SHIFT = 6
+REG_DR2_SHIFT = 0x03C
 LEAF_LIMIT = gen.LEAF_MAX / SCALE
 CUT_LOGITS = [-3.0, -2.0, -1.0, -0.5, 0.0, 0.5, 1.0, 2.0]
 
@@ -247,6 +250,7 @@ def main():
     model.init("obj", NUM_TREES)
     model.load_sine()
     model.reg_write(gen.REG_HT_THRESHOLD, HT_THRESHOLD)
+    model.reg_write(REG_DR2_SHIFT, DR2_SHIFT)
 
     _, train_features, train_labels = draw_events(rng, model, TRAIN_EVENTS)
     payloads, test_features, test_labels = draw_events(rng, model, TEST_EVENTS)
