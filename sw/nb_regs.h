@@ -17,6 +17,7 @@
 #define NB_DEFAULT_ACCEPT_OFFSET 0x030u
 #define NB_MASK_OFFSET           0x034u
 #define NB_VETO_OFFSET           0x038u
+#define NB_DR2_SHIFT_OFFSET      0x03Cu
 #define NB_INT_CAUSE_OFFSET      0x040u
 #define NB_INT_ENABLE_OFFSET     0x044u
 #define NB_EPOCH_OFFSET          0x048u
@@ -31,6 +32,23 @@
 #define NB_LINK_ERRORS_OFFSET(l) (0x090u + 4u * (unsigned)(l))
 #define NB_PRESCALE_OFFSET(a)    (0x100u + 4u * (unsigned)(a))
 #define NB_SINE_OFFSET(i)        (0x400u + 4u * (unsigned)(i))
+#define NB_MON_WINDOW_OFFSET     0x800u
+#define NB_MON_SEQ_OFFSET        0x804u
+#define NB_MON_EVENTS_OFFSET     0x808u
+#define NB_MON_ERRORS_OFFSET     0x80Cu
+#define NB_MON_RAW_OFFSET(a)     (0x900u + 4u * (unsigned)(a))
+#define NB_MON_PASS_OFFSET(a)    (0x980u + 4u * (unsigned)(a))
+#define NB_SPY_CTRL_OFFSET       0xA00u
+#define NB_SPY_STATUS_OFFSET     0xA04u
+#define NB_SPY_FIRST_OFFSET      0xA08u
+#define NB_SPY_START_OFFSET      0xA0Cu
+#define NB_SPY_LEN_OFFSET        0xA10u
+
+/*
+ * The tower build has no object features. HT_THRESHOLD, DR2_SHIFT, SINE and
+ * the LINK_STATUS and LINK_ERRORS registers of links 1 to 3 are unmapped in
+ * that build: an access is answered with pslverr and reads 0.
+ */
 
 #define NB_NUM_LINKS_MAX 4u
 #define NB_NUM_ALGOS     32u
@@ -86,7 +104,8 @@
 #define NB_ORBIT_LEN_RESET        3564u
 #define NB_RESYNC_DELAY_SHIFT     0u
 #define NB_RESYNC_DELAY_MASK      0x000000FFu
-#define NB_RESYNC_DELAY_RESET     16u
+#define NB_RESYNC_DELAY_MIN       17u
+#define NB_RESYNC_DELAY_RESET     20u
 #define NB_OUT_DELAY_SHIFT        0u
 #define NB_OUT_DELAY_MASK         0x0000003Fu
 #define NB_LINK_EN_SHIFT          0u
@@ -101,6 +120,9 @@
 /* decision registers */
 #define NB_HT_THRESHOLD_SHIFT   0u
 #define NB_HT_THRESHOLD_MASK    0x0000FFFFu
+#define NB_DR2_SHIFT_SHIFT      0u
+#define NB_DR2_SHIFT_MASK       0x0000000Fu
+#define NB_DR2_SHIFT_MAX        15u
 #define NB_DEFAULT_ACCEPT_SHIFT 0u
 #define NB_DEFAULT_ACCEPT_MASK  0x00000001u
 #define NB_PRESCALE_SHIFT       0u
@@ -117,7 +139,13 @@
 #define NB_INT_EVENT_ERROR_MASK   0x00000008u
 #define NB_INT_RESYNC_SHIFT       4u
 #define NB_INT_RESYNC_MASK        0x00000010u
-#define NB_INT_ALL_MASK           0x0000001Fu
+#define NB_INT_MON_SNAPSHOT_SHIFT 5u
+#define NB_INT_MON_SNAPSHOT_MASK  0x00000020u
+#define NB_INT_SPY_STOPPED_SHIFT  6u
+#define NB_INT_SPY_STOPPED_MASK   0x00000040u
+#define NB_INT_SPY_DONE_SHIFT     7u
+#define NB_INT_SPY_DONE_MASK      0x00000080u
+#define NB_INT_ALL_MASK           0x000000FFu
 
 /* counters */
 #define NB_EPOCH_SHIFT       0u
@@ -167,6 +195,47 @@
 /* SINE */
 #define NB_SINE_SHIFT 0u
 #define NB_SINE_MASK  0x0000FFFFu
+
+/* monitor */
+#define NB_MON_WINDOW_SHIFT 0u
+#define NB_MON_WINDOW_MASK  0x0000FFFFu
+#define NB_MON_SEQ_SHIFT    0u
+#define NB_MON_SEQ_MASK     0x0000FFFFu
+
+/* SPY_CTRL */
+#define NB_SPY_CTRL_ARM_SHIFT           0u
+#define NB_SPY_CTRL_ARM_MASK            0x00000001u
+#define NB_SPY_CTRL_STOP_SHIFT          1u
+#define NB_SPY_CTRL_STOP_MASK           0x00000002u
+#define NB_SPY_CTRL_STOP_ON_ERROR_SHIFT 2u
+#define NB_SPY_CTRL_STOP_ON_ERROR_MASK  0x00000004u
+#define NB_SPY_CTRL_READ_SHIFT          3u
+#define NB_SPY_CTRL_READ_MASK           0x00000008u
+#define NB_SPY_CTRL_PLAY_SHIFT          4u
+#define NB_SPY_CTRL_PLAY_MASK           0x00000010u
+
+/* SPY_STATUS, committed is set by every completed commit and cleared by ARM */
+#define NB_SPY_STATUS_CAPTURING_SHIFT 0u
+#define NB_SPY_STATUS_CAPTURING_MASK  0x00000001u
+#define NB_SPY_STATUS_STOPPED_SHIFT   1u
+#define NB_SPY_STATUS_STOPPED_MASK    0x00000002u
+#define NB_SPY_STATUS_READING_SHIFT   2u
+#define NB_SPY_STATUS_READING_MASK    0x00000004u
+#define NB_SPY_STATUS_PLAYING_SHIFT   3u
+#define NB_SPY_STATUS_PLAYING_MASK    0x00000008u
+#define NB_SPY_STATUS_COMMITTED_SHIFT 4u
+#define NB_SPY_STATUS_COMMITTED_MASK  0x00000010u
+#define NB_SPY_STATUS_ENTRIES_SHIFT   16u
+#define NB_SPY_STATUS_ENTRIES_MASK    0x03FF0000u
+
+/* spy ring range */
+#define NB_SPY_ENTRIES      512u
+#define NB_SPY_FIRST_SHIFT  0u
+#define NB_SPY_FIRST_MASK   0x000001FFu
+#define NB_SPY_START_SHIFT  0u
+#define NB_SPY_START_MASK   0x000001FFu
+#define NB_SPY_LEN_SHIFT    0u
+#define NB_SPY_LEN_MASK     0x000003FFu
 
 /* cut definition, one 64-bit slot per algorithm in rows 257 to 260 */
 #define NB_CUT_ROW(a)          (NB_MODEL_ROW_CUT_BASE + (unsigned)(a) / 8u)
