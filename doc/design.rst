@@ -78,6 +78,41 @@ total L, before the output delay                        22      15
 The missing-HT terms are computed beside the sort, 4 objects per cycle
 over the 4 cycles of a slot, so the sine table has 8 read ports.
 
+Feature engine
+--------------
+
+In the object build ``nb_feat`` holds four parts.
+
+==================  =======================================================
+Module              Function
+==================  =======================================================
+``nb_sort``         ranks the 16 objects with 120 pT comparators and a rank
+                    count per object, then selects ranks 0 to 7 with
+                    one-hot muxes (3 stages)
+``nb_feat_pair``    delta-phi and deltaR squared of the 6 pairs among
+                    ranks 0 to 3 (3 stages after the sort)
+``nb_feat_mht``     HT, object count and missing HT over all 16 objects,
+                    beside the sort (6 stages)
+``nb_feat_sine``    the 256-entry sine table in flops, written from the
+                    ``SINE`` registers, with one read port for register
+                    readback
+==================  =======================================================
+
+The pair stages are the differences, the squares, and the sum with its
+shift and saturation. The exact sum of the two squares has 25 bits, and
+the last stage adds them, shifts right by ``DR2_SHIFT`` and saturates to
+16 bits. ``nb_feat_pair`` registers the shift and a saturation mask from
+the register value. The mask marks the sum bits from ``16 + DR2_SHIFT``
+up, so the saturation test runs beside the 4-level shifter instead of
+after it, and the last stage holds one 25-bit add, the shifter and the
+output mux. The extra register delays a new ``DR2_SHIFT`` value by one
+cycle, well inside the 32 cycles that software must allow.
+
+In the tower build ``nb_feat`` only passes the 64 sums on as features in
+the cycle they arrive. The sort, the pair and missing-HT engines and the
+sine table are not instantiated, the sine read port returns 0, and the
+table write port is tied off in ``nb_csr``.
+
 Folded tree array
 -----------------
 
@@ -135,6 +170,29 @@ The monitor sees window boundaries at the read and delays them by the
 read-to-decision latency, so every decision is counted in the window in
 which its event was read, without delaying the counters themselves.
 
+Registers
+---------
+
+``nb_csr`` decodes the 12-bit APB address in the access cycle and answers
+every access without a wait state, except ``MODEL_DATA`` reads, which
+wait one cycle for the shadow macro. Addresses from 0x800 up are passed
+to ``nb_mon`` and ``nb_spy`` on a register port that answers in the same
+cycle. The read data is gated only by the read refusals (unmapped
+address, shadow or register port error), which keeps the write value
+checks off the read data path.
+
+A write is refused when a timing register is written while enabled, and
+when ``ORBIT_LEN``, ``QUIET_LEN`` or ``RESYNC_DELAY`` is outside its
+range. Each check is made on the field value. ``RESYNC_DELAY`` accepts
+17 to 255 and resets to 20, so the clamp in ``nb_ttc`` that holds the
+delay at its minimum is never reached through the registers.
+
+The object feature registers (``HT_THRESHOLD``, ``DR2_SHIFT`` and the
+sine table port) are built only in the object build. In the tower build
+their addresses decode as unmapped, no flop holds them, and the outputs to
+``nb_feat`` are constant 0. The link registers of links 1 to 3 are
+unmapped in the same build.
+
 Storage
 -------
 
@@ -146,7 +204,7 @@ shadow tail rows                       5 x 512         flops
 active model                           NumTrees x      flops in ``nb_tree``,
                                        1023 + tail     ``nb_acc``, ``nb_dec``
 alignment buffers                      4 per link      flops
-sine table                             256 x 16        flops, 8 read ports
+sine table (object build)              256 x 16        flops, 8 read ports
 output delay line                      64 decisions    flops
 spy payload                            512 x 1024      8 ``fakeram7_256x256``
 spy decisions                          512 x 96        6 ``fakeram7_256x32``

@@ -591,8 +591,9 @@ object build, 1 and 1 in the tower build.
 
 A write to ``ORBIT_LEN`` outside 16 to 4096, to ``QUIET_LEN`` above
 ``ORBIT_LEN``, or to ``RESYNC_DELAY`` below 17, is refused with
-``pslverr``. The window is clipped at the
-end of the orbit.
+``pslverr`` and changes nothing. The check is made on the field, and the
+reserved bits take no part in it, so a write of 0x111 to
+``RESYNC_DELAY`` sets 17. The window is clipped at the end of the orbit.
 
 ``MODEL_ADDR`` selects a shadow word. Every ``MODEL_DATA`` access that is
 not refused advances it to the next word, and from word 15 to word 0 of

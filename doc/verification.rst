@@ -38,11 +38,13 @@ Bench                  What it checks
 ``unit/mdl``           commit start conditions, a request in the last cycle before a
                        window, aborts and retries, exact and short windows, refusals,
                        261 rows in order within 300 cycles, epoch wrap, reset in a copy
-``unit/csr``           every register's reset value and access type, causes and the
-                       interrupt, refusals, MODEL_DATA, an access in the first cycle
-                       after reset
+``unit/csr``,          every register's reset value and access type in both builds,
+``unit/csr_twr``       causes and the interrupt, refusals, RESYNC_DELAY 16, 17 and 255,
+                       the object feature registers unmapped in the tower build,
+                       MODEL_DATA, an access in the first cycle after reset
 ``unit/sort``          ties in every position, all 16 equal, random events
 ``unit/feat``          delta-phi -2,048 and 2,047, deltaR squared and HT saturation,
+                       DR2_SHIFT at every value with sums on each side of the bound,
                        HT threshold equality, phi on the quadrant edges, missing HT
                        saturation, table writes, random events at full rate, tower
 ``unit/tree``,         4 distinct trees per engine at 8, 32 and 128 trees, features
