@@ -473,6 +473,7 @@ module nb_core
       .running_i     (running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
+      .commit_done_i (commit_done),
       .evt_read_i    (evt_read),
       .evt_valid_i   (evt_valid),
       .evt_payload_i (evt_payload),

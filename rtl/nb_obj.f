@@ -22,6 +22,10 @@ rtl/nb_acc.sv
 rtl/nb_dec_delay.sv
 rtl/nb_dec.sv
 rtl/nb_mon.sv
+rtl/nb_spy_regs.sv
+rtl/nb_spy_capture.sv
+rtl/nb_spy_readout.sv
+rtl/nb_spy_playback.sv
 rtl/nb_spy.sv
 rtl/nb_core.sv
 rtl/nb_top_obj.sv

@@ -269,6 +269,39 @@ package nb_pkg;
 
   localparam int unsigned NumIrqCauses = 8;
 
+  // spy ring, each entry in one of two halves of 256 macro rows
+  localparam int unsigned SpyEntries = 512;
+  localparam int unsigned SpyIndexWidth = $clog2(SpyEntries);
+  localparam int unsigned SpyCountWidth = SpyIndexWidth + 1;
+  localparam int unsigned SpyMacroDepth = 256;
+  localparam int unsigned SpyMacroAddrWidth = $clog2(SpyMacroDepth);
+  localparam int unsigned SpyHalves = SpyEntries / SpyMacroDepth;
+  localparam int unsigned SpyBanks = 4;
+  localparam int unsigned SpyBankWidth = PayloadWidth / SpyBanks;
+  localparam int unsigned SpyWords = 3;
+  localparam int unsigned SpyWordWidth = 32;
+  localparam int unsigned SpyWordTrigger = 0;
+  localparam int unsigned SpyWordDue = 1;
+  localparam int unsigned SpyWordInfo = 2;
+
+  typedef logic [SpyIndexWidth-1:0] spy_index_t;
+  typedef logic [SpyCountWidth-1:0] spy_count_t;
+  typedef logic [SpyMacroAddrWidth-1:0] spy_addr_t;
+  typedef logic [SpyBankWidth-1:0] spy_chunk_t;
+  typedef logic [SpyWordWidth-1:0] spy_word_t;
+  typedef spy_chunk_t [SpyBanks-1:0][SpyHalves-1:0] spy_payload_rd_t;
+  typedef spy_word_t [SpyWords-1:0][SpyHalves-1:0] spy_words_rd_t;
+
+  // third decision word of an entry
+  typedef struct packed {
+    link_mask_t link_err;
+    err_cause_t cause;
+    logic       error;
+    logic       accept;
+    epoch_t     epoch;
+    crossing_t  crossing;
+  } spy_info_t;
+
   function automatic tree_record_t tree_from_rows(row_data_t low, row_data_t high);
     return tree_record_t'({high, low});
   endfunction

@@ -14,6 +14,7 @@ module tb_spy;
   logic                          running = 1'b0;
   logic                          slot_start = 1'b0;
   logic                          window_open = 1'b0;
+  logic                          commit_done = 1'b0;
   logic                          evt_read = 1'b0;
   logic                          evt_valid = 1'b0;
   payload_t                      evt_payload = '0;
@@ -53,6 +54,7 @@ module tb_spy;
       .running_i     (running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
+      .commit_done_i (commit_done),
       .evt_read_i    (evt_read),
       .evt_valid_i   (evt_valid),
       .evt_payload_i (evt_payload),

@@ -1,0 +1,161 @@
+`include "nb_assert.svh"
+
+module nb_spy_playback
+  import nb_pkg::*;
+#(
+    parameter int unsigned PlaybackDueDelay = 18
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // slot timing
+    input  logic            running_i,
+    input  logic            slot_start_i,
+    input  logic            window_open_i,
+    // command and range
+    input  logic            play_i,
+    input  spy_index_t      first_i,
+    input  spy_index_t      start_i,
+    input  spy_count_t      len_i,
+    // ring reads
+    output logic            playing_o,
+    output spy_index_t      index_o,
+    output logic            read_o,
+    input  spy_payload_rd_t payload_rdata_i,
+    input  spy_words_rd_t   decision_rdata_i,
+    output logic            done_o,
+    // playback into nb_lnk
+    output logic            pb_valid_o,
+    output payload_t        pb_payload_o,
+    output err_cause_t      pb_cause_o,
+    output link_mask_t      pb_link_err_o,
+    // playback due vectors into nb_dec
+    output logic            pb_due_valid_o,
+    output algo_vec_t       pb_due_o
+);
+
+  localparam int unsigned DueSlots = 8;
+  localparam int unsigned DuePtrWidth = $clog2(DueSlots);
+
+  `NB_ASSERT_INIT(
+      due_delay_fits,
+      (PlaybackDueDelay >= 2) && ((PlaybackDueDelay + SlotCycles - 1) / SlotCycles < DueSlots))
+
+  logic playing_q;
+  logic pb_wait_q;
+  spy_index_t pb_index_q;
+  spy_count_t pb_left_q;
+  logic [1:0] slot_phase_q;
+  logic pb_read;
+  logic pb_read_q;
+  logic pb_half_q;
+  logic present;
+  // the replayed entry takes only its causes and link errors from the third word
+  // verilator lint_off UNUSEDSIGNAL
+  spy_info_t pb_info;
+  // verilator lint_on UNUSEDSIGNAL
+  logic play_done;
+  logic [PlaybackDueDelay-1:0] due_line_q;
+  algo_vec_t [DueSlots-1:0] due_fifo_q;
+  logic [DuePtrWidth-1:0] due_wr_ptr_q;
+  logic [DuePtrWidth-1:0] due_rd_ptr_q;
+  logic [DuePtrWidth:0] due_count_q;
+
+  // the entry is read in the last cycle of a slot and handed over at the next read
+  assign pb_read   = playing_q && !pb_wait_q && running_i && (slot_phase_q == 2'(SlotCycles - 1));
+  assign present   = pb_read_q && playing_q && slot_start_i && !window_open_i;
+  assign play_done = present && (pb_left_q == spy_count_t'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      playing_q    <= 1'b0;
+      pb_wait_q    <= 1'b0;
+      pb_index_q   <= '0;
+      pb_left_q    <= '0;
+      slot_phase_q <= '0;
+      pb_read_q    <= 1'b0;
+      pb_half_q    <= 1'b0;
+    end else begin
+      if (play_i) begin
+        playing_q  <= 1'b1;
+        pb_wait_q  <= 1'b1;
+        pb_index_q <= first_i + start_i;
+        pb_left_q  <= len_i;
+      end else begin
+        if (slot_start_i) begin
+          pb_wait_q <= 1'b0;
+        end
+        if (present) begin
+          pb_index_q <= pb_index_q + 1'b1;
+          pb_left_q  <= pb_left_q - 1'b1;
+        end
+        if (play_done) begin
+          playing_q <= 1'b0;
+        end
+      end
+      slot_phase_q <= slot_start_i ? 2'd1 : slot_phase_q + 1'b1;
+      pb_read_q    <= pb_read;
+      pb_half_q    <= pb_index_q[SpyIndexWidth-1];
+    end
+  end
+
+  assign playing_o = playing_q;
+  assign index_o = pb_index_q;
+  assign read_o = pb_read;
+  assign done_o = play_done;
+  assign pb_valid_o = present;
+
+  // entry to nb_lnk
+  assign pb_info = spy_info_t'(decision_rdata_i[SpyWordInfo][pb_half_q]);
+  assign pb_cause_o = pb_info.cause;
+  assign pb_link_err_o = pb_info.link_err;
+
+  always_comb begin
+    for (int unsigned b = 0; b < SpyBanks; b++) begin
+      pb_payload_o[b*SpyBankWidth+:SpyBankWidth] = payload_rdata_i[b][pb_half_q];
+    end
+  end
+
+  // due vectors wait in a fifo, a delay line says when each one is due at nb_dec
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_line_q   <= '0;
+      due_wr_ptr_q <= '0;
+      due_rd_ptr_q <= '0;
+      due_count_q  <= '0;
+    end else begin
+      due_line_q <= {due_line_q[PlaybackDueDelay-2:0], present};
+      if (present) begin
+        due_wr_ptr_q <= due_wr_ptr_q + 1'b1;
+      end
+      if (pb_due_valid_o) begin
+        due_rd_ptr_q <= due_rd_ptr_q + 1'b1;
+      end
+      due_count_q <= due_count_q + (DuePtrWidth + 1)'(present) - (DuePtrWidth + 1)'(pb_due_valid_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (present) begin
+      due_fifo_q[due_wr_ptr_q] <= decision_rdata_i[SpyWordDue][pb_half_q];
+    end
+  end
+
+  assign pb_due_valid_o = due_line_q[PlaybackDueDelay-1];
+  assign pb_due_o = due_fifo_q[due_rd_ptr_q];
+
+  // checks
+  // the disable condition of each check reads the reset synchronously
+  // verilator lint_off SYNCASYNCNET
+  `NB_ASSERT(PresentInSlot, pb_valid_o |-> playing_q && slot_start_i && !window_open_i && $past
+                            (pb_read))
+  `NB_ASSERT(DueFifoBound, due_count_q <= (DuePtrWidth + 1)'(DueSlots))
+  `NB_ASSERT(DuePopNonEmpty, pb_due_valid_o |-> due_count_q != '0)
+  `NB_ASSERT(DueCountMatches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
+  `NB_ASSERT(PlayingHasEntries, playing_q |-> pb_left_q != '0)
+  `NB_ASSERT_KNOWN(StateKnown, {playing_q, pb_wait_q, pb_read_q, slot_phase_q, due_line_q})
+  `NB_ASSERT(PlaybackKnown, pb_valid_o |-> !$isunknown({pb_payload_o, pb_cause_o, pb_link_err_o}))
+  `NB_ASSERT(DueKnown, pb_due_valid_o |-> !$isunknown(pb_due_o))
+  `NB_COVER(CoverSkip, pb_read_q && playing_q && slot_start_i && window_open_i)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,225 @@
+`include "nb_assert.svh"
+
+module nb_spy_readout
+  import nb_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // command and range
+    input  logic                           read_i,
+    input  spy_index_t                     first_i,
+    input  spy_index_t                     start_i,
+    input  spy_count_t                     len_i,
+    // ring reads
+    output logic                           reading_o,
+    output spy_index_t                     index_o,
+    output logic            [SpyBanks-1:0] payload_read_o,
+    output logic                           decision_read_o,
+    input  spy_payload_rd_t                payload_rdata_i,
+    input  spy_words_rd_t                  decision_rdata_i,
+    output logic                           done_o,
+    // readout stream
+    output logic            [        63:0] spy_tdata_o,
+    output logic                           spy_tlast_o,
+    output logic                           spy_tvalid_o,
+    input  logic                           spy_tready_i
+);
+
+  localparam int unsigned StreamBeatWidth = 64;
+  localparam int unsigned BeatsPerBank = SpyBankWidth / StreamBeatWidth;
+  localparam int unsigned ChunkIndexWidth = 3;
+  localparam int unsigned ChunkInfo = SpyBanks;
+  localparam int unsigned ChunkSlots = 2;
+  localparam int unsigned ChunkCountWidth = 2;
+  localparam int unsigned BeatIndexWidth = 2;
+
+  // beat 16 of an entry, causes in register order
+  typedef struct packed {
+    logic [63:42] reserved_top;
+    logic         error;
+    logic         accept;
+    epoch_t       epoch;
+    logic [31:28] reserved_link;
+    link_mask_t   link_err;
+    logic [23:22] reserved_cause;
+    logic         model;
+    logic         resync;
+    logic         late;
+    logic         misaligned;
+    logic         missing;
+    logic         framing;
+    logic [15:12] reserved_crossing;
+    crossing_t    crossing;
+  } info_beat_t;
+
+  `NB_ASSERT_INIT(beat_fits, $bits(info_beat_t) == StreamBeatWidth)
+  `NB_ASSERT_INIT(bank_is_beats, BeatsPerBank == 4)
+
+  logic reading_q;
+  spy_index_t rd_index_q;
+  logic [ChunkIndexWidth-1:0] rd_chunk_q;
+  spy_count_t rd_left_q;
+  spy_count_t out_left_q;
+  logic rd_issue;
+  logic issue_q;
+  logic [ChunkIndexWidth-1:0] issue_chunk_q;
+  logic issue_half_q;
+  spy_chunk_t chunk_data;
+  spy_chunk_t [ChunkSlots-1:0] fifo_data_q;
+  logic [ChunkSlots-1:0] fifo_info_q;
+  logic fifo_wr_ptr_q;
+  logic fifo_rd_ptr_q;
+  logic [ChunkCountWidth-1:0] fifo_count_q;
+  logic [BeatIndexWidth-1:0] beat_q;
+  logic head_info;
+  logic head_last_beat;
+  logic transfer;
+  logic pop;
+  logic read_done;
+
+  // issue, five chunks per entry: four payload banks, then the decision words
+  assign rd_issue = reading_q && (rd_left_q != '0)
+      && ((fifo_count_q + ChunkCountWidth'(issue_q)) < ChunkCountWidth'(ChunkSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q     <= 1'b0;
+      rd_index_q    <= '0;
+      rd_chunk_q    <= '0;
+      rd_left_q     <= '0;
+      out_left_q    <= '0;
+      issue_q       <= 1'b0;
+      issue_chunk_q <= '0;
+      issue_half_q  <= 1'b0;
+    end else begin
+      if (read_i) begin
+        reading_q  <= 1'b1;
+        rd_index_q <= first_i + start_i;
+        rd_chunk_q <= '0;
+        rd_left_q  <= len_i;
+        out_left_q <= len_i;
+      end else begin
+        if (rd_issue) begin
+          if (rd_chunk_q == ChunkIndexWidth'(ChunkInfo)) begin
+            rd_chunk_q <= '0;
+            rd_index_q <= rd_index_q + 1'b1;
+            rd_left_q  <= rd_left_q - 1'b1;
+          end else begin
+            rd_chunk_q <= rd_chunk_q + 1'b1;
+          end
+        end
+        if (transfer && spy_tlast_o) begin
+          out_left_q <= out_left_q - 1'b1;
+        end
+        if (read_done) begin
+          reading_q <= 1'b0;
+        end
+      end
+      issue_q       <= rd_issue;
+      issue_chunk_q <= rd_chunk_q;
+      issue_half_q  <= rd_index_q[SpyIndexWidth-1];
+    end
+  end
+
+  for (genvar b = 0; b < SpyBanks; b++) begin : gen_bank_read
+    assign payload_read_o[b] = rd_issue && (rd_chunk_q == ChunkIndexWidth'(b));
+  end
+
+  assign decision_read_o = rd_issue && (rd_chunk_q == ChunkIndexWidth'(ChunkInfo));
+  assign reading_o = reading_q;
+  assign index_o = rd_index_q;
+
+  // chunk select from the macro outputs
+  always_comb begin
+    info_beat_t beat16;
+    spy_info_t  info;
+    info = spy_info_t'(decision_rdata_i[SpyWordInfo][issue_half_q]);
+    beat16 = '0;
+    beat16.error = info.error;
+    beat16.accept = info.accept;
+    beat16.epoch = info.epoch;
+    beat16.link_err = info.link_err;
+    beat16.model = info.cause.model;
+    beat16.resync = info.cause.resync;
+    beat16.late = info.cause.late;
+    beat16.misaligned = info.cause.misaligned;
+    beat16.missing = info.cause.missing;
+    beat16.framing = info.cause.framing;
+    beat16.crossing = info.crossing;
+    chunk_data = '0;
+    if (issue_chunk_q == ChunkIndexWidth'(ChunkInfo)) begin
+      chunk_data[StreamBeatWidth-1:0] = beat16;
+      chunk_data[StreamBeatWidth+:StreamBeatWidth] = {
+        decision_rdata_i[SpyWordDue][issue_half_q], decision_rdata_i[SpyWordTrigger][issue_half_q]
+      };
+    end else begin
+      for (int unsigned b = 0; b < SpyBanks; b++) begin
+        if (issue_chunk_q == ChunkIndexWidth'(b)) begin
+          chunk_data = payload_rdata_i[b][issue_half_q];
+        end
+      end
+    end
+  end
+
+  // chunk fifo and beat serializer
+  assign head_info = fifo_info_q[fifo_rd_ptr_q];
+  assign head_last_beat = head_info ? (beat_q == BeatIndexWidth'(1))
+      : (beat_q == BeatIndexWidth'(BeatsPerBank - 1));
+  assign spy_tvalid_o = fifo_count_q != '0;
+  assign spy_tlast_o = spy_tvalid_o && head_info && head_last_beat;
+  assign spy_tdata_o = fifo_data_q[fifo_rd_ptr_q][beat_q*StreamBeatWidth+:StreamBeatWidth];
+  assign transfer = spy_tvalid_o && spy_tready_i;
+  assign pop = transfer && head_last_beat;
+  assign read_done = transfer && spy_tlast_o && (out_left_q == spy_count_t'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_wr_ptr_q <= 1'b0;
+      fifo_rd_ptr_q <= 1'b0;
+      fifo_count_q  <= '0;
+      fifo_info_q   <= '0;
+      beat_q        <= '0;
+    end else begin
+      if (issue_q) begin
+        fifo_wr_ptr_q <= !fifo_wr_ptr_q;
+        fifo_info_q[fifo_wr_ptr_q] <= issue_chunk_q == ChunkIndexWidth'(ChunkInfo);
+      end
+      if (pop) begin
+        fifo_rd_ptr_q <= !fifo_rd_ptr_q;
+        beat_q <= '0;
+      end else if (transfer) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      fifo_count_q <= fifo_count_q + ChunkCountWidth'(issue_q) - ChunkCountWidth'(pop);
+    end
+  end
+
+  // chunk data is qualified by the fifo count
+  always_ff @(posedge clk_i) begin
+    if (issue_q) begin
+      fifo_data_q[fifo_wr_ptr_q] <= chunk_data;
+    end
+  end
+
+  assign done_o = read_done;
+
+  // checks
+  // the disable condition of each check reads the reset synchronously
+  // verilator lint_off SYNCASYNCNET
+  `NB_ASSERT(StreamHold, spy_tvalid_o && !spy_tready_i |=> spy_tvalid_o)
+  `NB_ASSERT(StreamStable, spy_tvalid_o && !spy_tready_i |=> $stable(spy_tdata_o) && $stable
+                           (spy_tlast_o))
+  `NB_ASSERT_KNOWN(StreamValidKnown, spy_tvalid_o)
+  `NB_ASSERT(StreamKnown, spy_tvalid_o |-> !$isunknown({spy_tdata_o, spy_tlast_o}))
+  `NB_ASSERT(StreamOnlyReading, spy_tvalid_o |-> reading_q)
+  `NB_ASSERT(ChunkFifoBound, fifo_count_q <= ChunkCountWidth'(ChunkSlots))
+  `NB_ASSERT_NEVER(ChunkFifoOverflow,
+                   issue_q && !pop && (fifo_count_q == ChunkCountWidth'(ChunkSlots)))
+  `NB_ASSERT_NEVER(ChunkFifoUnderflow, pop && (fifo_count_q == '0))
+  `NB_ASSERT(IssueOnlyReading, rd_issue |-> reading_q && !read_i)
+  `NB_ASSERT(EntriesLeftOrdered, reading_q |-> rd_left_q <= out_left_q)
+  `NB_ASSERT_KNOWN(StateKnown, {reading_q, issue_q, fifo_count_q, beat_q})
+  `NB_COVER(CoverBackpressure, spy_tvalid_o && !spy_tready_i)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

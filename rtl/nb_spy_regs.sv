@@ -1,0 +1,182 @@
+`include "nb_assert.svh"
+
+module nb_spy_regs
+  import nb_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          running_i,
+    // register access
+    input  logic                          reg_req_i,
+    input  logic                          reg_write_i,
+    input  logic       [ApbAddrWidth-1:0] reg_addr_i,
+    input  logic       [ApbDataWidth-1:0] reg_wdata_i,
+    output logic       [ApbDataWidth-1:0] reg_rdata_o,
+    output logic                          reg_err_o,
+    // state of the ring
+    input  logic                          capturing_i,
+    input  logic                          stopped_i,
+    input  logic                          committed_i,
+    input  spy_count_t                    count_i,
+    input  spy_index_t                    first_i,
+    input  logic                          reading_i,
+    input  logic                          playing_i,
+    // commands and settings
+    output logic                          arm_o,
+    output logic                          stop_o,
+    output logic                          read_o,
+    output logic                          play_o,
+    output logic                          stop_on_error_o,
+    output spy_index_t                    start_o,
+    output spy_count_t                    len_o
+);
+
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = ApbAddrWidth'('hA00);
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = ApbAddrWidth'('hA04);
+  localparam logic [ApbAddrWidth-1:0] AddrFirst = ApbAddrWidth'('hA08);
+  localparam logic [ApbAddrWidth-1:0] AddrStart = ApbAddrWidth'('hA0C);
+  localparam logic [ApbAddrWidth-1:0] AddrLen = ApbAddrWidth'('hA10);
+  localparam int unsigned CtrlArm = 0;
+  localparam int unsigned CtrlStop = 1;
+  localparam int unsigned CtrlStopOnError = 2;
+  localparam int unsigned CtrlRead = 3;
+  localparam int unsigned CtrlPlay = 4;
+  localparam int unsigned StatusCapturing = 0;
+  localparam int unsigned StatusStopped = 1;
+  localparam int unsigned StatusReading = 2;
+  localparam int unsigned StatusPlaying = 3;
+  localparam int unsigned StatusCommitted = 4;
+  localparam int unsigned StatusCountLsb = 16;
+
+  logic ctrl_hit;
+  logic status_hit;
+  logic first_hit;
+  logic start_hit;
+  logic len_hit;
+  logic ctrl_write;
+  logic len_write;
+  logic start_write;
+  logic [3:0] command;
+  logic multiple_commands;
+  logic ctrl_refused;
+  logic len_refused;
+  logic busy;
+  spy_count_t wdata_len;
+
+  logic stop_on_error_q;
+  spy_index_t start_q;
+  spy_count_t len_q;
+
+  // decode
+  assign ctrl_hit = reg_addr_i == AddrCtrl;
+  assign status_hit = reg_addr_i == AddrStatus;
+  assign first_hit = reg_addr_i == AddrFirst;
+  assign start_hit = reg_addr_i == AddrStart;
+  assign len_hit = reg_addr_i == AddrLen;
+
+  assign ctrl_write = reg_req_i && reg_write_i && ctrl_hit;
+  assign len_write = reg_req_i && reg_write_i && len_hit;
+  assign start_write = reg_req_i && reg_write_i && start_hit;
+
+  assign command = {
+    reg_wdata_i[CtrlPlay], reg_wdata_i[CtrlRead], reg_wdata_i[CtrlStop], reg_wdata_i[CtrlArm]
+  };
+  assign multiple_commands = (command & (command - 1'b1)) != '0;
+  assign busy = reading_i || playing_i;
+
+  // a command that cannot act refuses the whole write, STOP_ON_ERROR included
+  always_comb begin
+    ctrl_refused = multiple_commands;
+    if (reg_wdata_i[CtrlArm] && busy) begin
+      ctrl_refused = 1'b1;
+    end
+    if (reg_wdata_i[CtrlRead] && (!stopped_i || busy || (len_q == '0))) begin
+      ctrl_refused = 1'b1;
+    end
+    if (reg_wdata_i[CtrlPlay] && (!stopped_i || busy || (len_q == '0) || !running_i)) begin
+      ctrl_refused = 1'b1;
+    end
+  end
+
+  assign wdata_len = reg_wdata_i[SpyCountWidth-1:0];
+  assign len_refused = (wdata_len == '0) || (wdata_len > spy_count_t'(SpyEntries));
+
+  assign arm_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlArm];
+  assign stop_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlStop];
+  assign read_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlRead];
+  assign play_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlPlay];
+
+  // read data and errors
+  always_comb begin
+    reg_rdata_o = '0;
+    reg_err_o   = 1'b0;
+    if (reg_req_i) begin
+      if (ctrl_hit) begin
+        reg_err_o = reg_write_i && ctrl_refused;
+        if (!reg_write_i) begin
+          reg_rdata_o[CtrlStopOnError] = stop_on_error_q;
+        end
+      end else if (status_hit) begin
+        if (!reg_write_i) begin
+          reg_rdata_o[StatusCapturing] = capturing_i;
+          reg_rdata_o[StatusStopped] = stopped_i;
+          reg_rdata_o[StatusReading] = reading_i;
+          reg_rdata_o[StatusPlaying] = playing_i;
+          reg_rdata_o[StatusCommitted] = committed_i;
+          reg_rdata_o[StatusCountLsb+:SpyCountWidth] = count_i;
+        end
+      end else if (first_hit) begin
+        if (!reg_write_i) begin
+          reg_rdata_o[SpyIndexWidth-1:0] = first_i;
+        end
+      end else if (start_hit) begin
+        if (!reg_write_i) begin
+          reg_rdata_o[SpyIndexWidth-1:0] = start_q;
+        end
+      end else if (len_hit) begin
+        reg_err_o = reg_write_i && len_refused;
+        if (!reg_write_i) begin
+          reg_rdata_o[SpyCountWidth-1:0] = len_q;
+        end
+      end else begin
+        reg_err_o = 1'b1;
+      end
+    end
+  end
+
+  // settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_on_error_q <= 1'b1;
+      start_q         <= '0;
+      len_q           <= '0;
+    end else begin
+      if (ctrl_write && !ctrl_refused) begin
+        stop_on_error_q <= reg_wdata_i[CtrlStopOnError];
+      end
+      if (start_write) begin
+        start_q <= reg_wdata_i[SpyIndexWidth-1:0];
+      end
+      if (len_write && !len_refused) begin
+        len_q <= wdata_len;
+      end
+    end
+  end
+
+  assign stop_on_error_o = stop_on_error_q;
+  assign start_o = start_q;
+  assign len_o = len_q;
+
+  // checks
+  // the disable condition of each check reads the reset synchronously
+  // verilator lint_off SYNCASYNCNET
+  `NB_ASSERT_ONEHOT0(OneCommand, {arm_o, stop_o, read_o, play_o})
+  `NB_ASSERT_NEVER(ArmWhileBusy, arm_o && busy)
+  `NB_ASSERT(ReadWhenStopped, read_o || play_o |-> stopped_i && !busy && (len_q != '0))
+  `NB_ASSERT(PlayWhenRunning, play_o |-> running_i)
+  `NB_ASSERT(LenInRange, (len_q != '0) |-> len_q <= spy_count_t'(SpyEntries))
+  `NB_ASSERT(RegKnown, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))
+  `NB_ASSERT_KNOWN(CommandKnown, {arm_o, stop_o, read_o, play_o})
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -107,8 +107,6 @@ by a test or by reasoning, with its reason.
   check the setting; a wrong one flags those records misaligned.
 - In the tower build the 4,096-flop sine table is built although no
   feature uses it.
-- `rtl/nb_spy.sv` is about 725 lines, above the 600-line guide for one
-  module.
 - The expected values of the link bench come from a model inside that
   bench, not from the C reference model. The top-level bench has its own
   alignment model, which agrees with it.
