@@ -105,6 +105,7 @@ module tb_spy;
   int               error_at = -1;
   int               live_events = 0;
   int               epoch = 3;
+  bit               commit_at                [int];
 
   // pipeline stages of the bench
   event_t           at_valid                 [int];
@@ -191,6 +192,7 @@ module tb_spy;
       slot_count++;
     end
     window_open = running && in_window(crossing);
+    commit_done = commit_at.exists(cur);
     evt_read = 1'b0;
     evt_valid = at_valid.exists(cur);
     evt_payload = '0;
@@ -363,6 +365,8 @@ module tb_spy;
   end
 
   function automatic void end_of_cycle();
+    bit armed_now;
+    armed_now = 1'b0;
     check_stream();
     if (rst_n) begin
       check_playback();
@@ -377,11 +381,16 @@ module tb_spy;
       acc_err   = reg_err;
       acc_rdata = reg_rdata;
       if (acc_write && !err) begin
+        armed_now = (acc_addr == AddrCtrl) && ((acc_data & CtrlArm) != 0);
         mdl.apply_write(acc_addr, acc_data, cur);
         if (acc_addr == AddrCtrl && (acc_data & CtrlRead)) start_readout();
         if (acc_addr == AddrCtrl && (acc_data & CtrlPlay)) start_playback();
       end
       acc_pending = 1'b0;
+    end
+    if (commit_done) begin
+      if (rst_n) mdl.commit_done(armed_now);
+      commit_at.delete(cur);
     end
     if (cur > Watchdog) begin
       $display("TEST FAILED");
@@ -501,6 +510,8 @@ module tb_spy;
       "playback": test_playback();
       "refusals": test_refusals();
       "reset_readout": test_reset_readout();
+      "committed": test_committed();
+      "committed_arm": test_committed_arm();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

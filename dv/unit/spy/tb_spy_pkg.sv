@@ -15,6 +15,7 @@ package tb_spy_pkg;
   localparam int CtrlStopOnError = 4;
   localparam int CtrlRead = 8;
   localparam int CtrlPlay = 16;
+  localparam int StatusCommitted = 16;
 
   typedef enum int {
     ModelIdle,
@@ -89,6 +90,7 @@ package tb_spy_pkg;
     int           len                     = 0;
     int           last_decision           = -1;
     int           stop_cycle              = -1;
+    bit           committed               = 1'b0;
 
     // an event read in cycle r shows in the status registers from cycle r + 2
     int           capture_cycle           = -10;
@@ -109,6 +111,7 @@ package tb_spy_pkg;
       last_decision = -1;
       stop_cycle = -1;
       capture_cycle = -10;
+      committed = 1'b0;
     endfunction
 
     function int range_index(int k);
@@ -153,7 +156,8 @@ package tb_spy_pkg;
         AddrStatus: begin
           if (!write) begin
             rdata = (shown_state == ModelRun ? 1 : 0) | (shown_state == ModelStopped ? 2 : 0)
-                | (reading ? 4 : 0) | (playing ? 8 : 0) | (shown_count << 16);
+                | (reading ? 4 : 0) | (playing ? 8 : 0) | (committed ? StatusCommitted : 0)
+                | (shown_count << 16);
           end
           return 1'b0;
         end
@@ -182,6 +186,7 @@ package tb_spy_pkg;
         AddrCtrl: begin
           stop_on_error = (data & CtrlStopOnError) != 0;
           if (data & CtrlArm) begin
+            committed = 1'b0;
             state = ModelRun;
             count = 0;
             first = 0;
@@ -200,6 +205,12 @@ package tb_spy_pkg;
         AddrLen:   len = data & 'h3FF;
         default:   ;
       endcase
+    endfunction
+
+    // a completed commit, after the register access of its cycle. An ARM in the same cycle wins,
+    // because every event of that capture is read after the commit.
+    function void commit_done(bit armed_now);
+      if (!armed_now) committed = 1'b1;
     endfunction
 
     // an event read in cycle r, with the state of that cycle before its commands

@@ -270,3 +270,159 @@ task automatic test_reset_readout();
   read_range(0, 25, 70);
   check_eq("done pulses", dones_seen, 1);
 endtask
+
+// the committed bit of SPY_STATUS, with the whole word checked against the model on every read
+task automatic expect_committed(bit value, string what);
+  access (1'b0, AddrStatus);
+  check_eq($sformatf("committed %s", what), acc_rdata[4], value);
+endtask
+
+// a commit completion in the cycle of the next access
+task automatic commit_with_access(bit write, int addr, int data = 0);
+  commit_at[cur+1] = 1'b1;
+  access (write, addr, data);
+endtask
+
+task automatic commit_now();
+  commit_at[cur+1] = 1'b1;
+  step();
+endtask
+
+task automatic test_committed();
+  start_run();
+  error_percent = 10;
+  expect_committed(0, "after reset");
+
+  // a commit before any capture
+  commit_now();
+  expect_committed(1, "after a commit while idle");
+
+  // cleared by the arm, set by a commit during the capture
+  access (1'b1, AddrCtrl, CtrlArm);
+  expect_committed(0, "after the arm");
+  run_events(20);
+  expect_committed(0, "while capturing without a commit");
+  commit_now();
+  run_events(20);
+  expect_committed(1, "after a commit during the capture");
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  expect_committed(1, "after the stop");
+  read_range(0, 40, 100);
+
+  // a status read in the cycle of the completion still shows the old value
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(5);
+  commit_with_access(1'b0, AddrStatus);
+  check_eq("committed in the completion cycle", acc_rdata[4], 0);
+  expect_committed(1, "in the cycle after the completion");
+
+  // a commit after the capture stopped, then during a readout and during a playback
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(30);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  expect_committed(0, "after a capture without a commit");
+  commit_now();
+  expect_committed(1, "after a commit while stopped");
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(30);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  access (1'b1, AddrStart, 0);
+  access (1'b1, AddrLen, 30);
+  tready_percent = 30;
+  access (1'b1, AddrCtrl, CtrlRead);
+  run(20);
+  expect_committed(0, "while reading");
+  commit_now();
+  expect_committed(1, "after a commit during the readout");
+  wait_readout();
+  tready_percent = 100;
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(25);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  access (1'b1, AddrLen, 25);
+  access (1'b1, AddrCtrl, CtrlPlay);
+  check_eq("play accepted", acc_err, 0);
+  run(30);
+  expect_committed(0, "while playing");
+  commit_now();
+  expect_committed(1, "after a commit during the playback");
+  wait_playback();
+  expect_committed(1, "after the playback");
+
+  // back-to-back completions, then a reset clears the bit
+  access (1'b1, AddrCtrl, CtrlArm);
+  commit_now();
+  commit_now();
+  expect_committed(1, "after two commits");
+  rst_n = 1'b0;
+  run(3);
+  mdl.reset();
+  at_valid.delete();
+  at_decision.delete();
+  release_reset();
+  access (1'b0, AddrStatus);
+  check_eq("committed in the first cycle after reset", acc_rdata[4], 0);
+  check_eq("status in the first cycle after reset", acc_rdata, 0);
+  check_eq("done pulses", dones_seen, 3);
+endtask
+
+task automatic test_committed_arm();
+  start_run();
+
+  // arm and completion in one cycle: the arm wins
+  commit_now();
+  expect_committed(1, "before the arm");
+  commit_with_access(1'b1, AddrCtrl, CtrlArm);
+  check_eq("arm accepted", acc_err, 0);
+  expect_committed(0, "after an arm in the completion cycle");
+  run_events(10);
+  expect_committed(0, "while capturing after that arm");
+
+  // a rearm while capturing, in the completion cycle
+  commit_now();
+  expect_committed(1, "after a commit during the capture");
+  commit_with_access(1'b1, AddrCtrl, CtrlArm);
+  expect_committed(0, "after a rearm in the completion cycle");
+
+  // completion in the cycle after the arm sets the bit
+  access (1'b1, AddrCtrl, CtrlArm);
+  commit_now();
+  expect_committed(1, "after a completion in the cycle after the arm");
+
+  // completion in the cycle before the arm is cleared by it
+  commit_now();
+  access (1'b1, AddrCtrl, CtrlArm);
+  expect_committed(0, "after a completion in the cycle before the arm");
+
+  // a refused arm in the completion cycle leaves the bit set
+  run_events(20);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  access (1'b1, AddrStart, 0);
+  access (1'b1, AddrLen, 20);
+  tready_percent = 20;
+  access (1'b1, AddrCtrl, CtrlRead);
+  run(10);
+  commit_with_access(1'b1, AddrCtrl, CtrlArm);
+  check_eq("arm refused while reading", acc_err, 1);
+  expect_committed(1, "after a refused arm in the completion cycle");
+  wait_readout();
+  tready_percent = 100;
+
+  // an arm together with another command is refused and clears nothing
+  commit_with_access(1'b1, AddrCtrl, CtrlArm | CtrlStop);
+  check_eq("arm with stop refused", acc_err, 1);
+  expect_committed(1, "after a refused arm and stop");
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(8);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(8, 0);
+  expect_committed(0, "after an accepted arm");
+  read_range(0, 8, 100);
+  check_eq("done pulses", dones_seen, 2);
+endtask

@@ -6,3 +6,5 @@ UNIT_TESTS += unit/spy:stop_command
 UNIT_TESTS += unit/spy:playback
 UNIT_TESTS += unit/spy:refusals
 UNIT_TESTS += unit/spy:reset_readout
+UNIT_TESTS += unit/spy:committed
+UNIT_TESTS += unit/spy:committed_arm
