@@ -120,16 +120,41 @@ an abort.
 Spy and monitors
 ----------------
 
+``nb_spy`` holds the ring macros and the port sharing between them, and
+four modules do the rest.
+
+====================  ======================================================
+Module                Function
+====================  ======================================================
+``nb_spy_regs``       spy registers, command checks and refusals
+``nb_spy_capture``    capture state, ring indices, decision words and the
+                      committed bit
+``nb_spy_readout``    entry reads, a 2-chunk FIFO and the 64-bit stream
+``nb_spy_playback``   entry reads in the slot timing and the due vector FIFO
+====================  ======================================================
+
 The spy writes each captured event's payload into 4 banks of
 ``fakeram7_256x256`` at the read, all 1,024 bits in one cycle, and writes
 the decision, due vector, crossing, causes and link error bits into 3
 columns of ``fakeram7_256x32`` when the decision leaves ``nb_dec``. The
 causes and link error bits travel to that point in a short delay line
 inside the spy, and a 1-bit line marks which decisions belong to
-captured events. For playback the spy reads the next entry in the last
-cycle of each slot and presents it to ``nb_lnk`` in the read cycle, and
-hands the stored due vector to ``nb_dec`` through a small FIFO when the
-replayed event's scores arrive.
+captured events. Each macro has one port. Writes and reads never meet on
+it, because readout and playback start only after capture has stopped
+and its last decision has been written.
+
+Of the event tag the spy uses only the causes, the link error bits and
+the playback bit. The stored epoch is the decision's, and no bank bit is
+stored, since a replayed event is stamped with the current epoch and bank
+by ``nb_lnk`` at its read. For playback the spy reads the next entry in
+the last cycle of each slot and presents it to ``nb_lnk`` in the read
+cycle, and hands the stored due vector to ``nb_dec`` through a small FIFO
+when the replayed event's scores arrive.
+
+The committed bit is set by the completion pulse of the commit engine and
+cleared by an accepted ``ARM``. When both fall in one cycle the bit is
+cleared, because capture takes only events read after the ``ARM`` cycle,
+and those already carry the new epoch.
 
 The monitor sees window boundaries at the read and delays them by the
 read-to-decision latency, so every decision is counted in the window in

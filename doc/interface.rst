@@ -709,7 +709,7 @@ entry is read in the second slot after the write, and slots inside the
 quiet window are skipped. While playback runs, live records are read and
 discarded as usual but produce no event. A replayed event carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
-and link error bits, and the current epoch. Its decision uses the captured
+and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
 by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
 at the same latency as a live event. ``SPY_DONE`` is raised when the last
@@ -746,4 +746,7 @@ Prescale write while events are in flight            order free within 32 cycles
 Cause set and cleared in one cycle                   stays set
 Commit pending when playback starts                  the copy waits for the playback to end
 Window end in the cycle of a decision                the decision counts in its read window
+``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments   ``SPY_STATUS.committed`` is cleared,
+                                                     because every event of the new capture
+                                                     is read after the commit
 ==================================================  ======================================

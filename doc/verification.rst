@@ -55,7 +55,8 @@ Bench                  What it checks
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
                        saturation, registers
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
-                       readout with backpressure, playback, refusals, reset
+                       readout with backpressure, playback, refusals, reset, the
+                       committed bit, including an ``ARM`` in the completion cycle
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, events during a copy, spy and monitors
 ``top_twr``            use cases 1 and 2 of the tower build, directed corner cases
