@@ -591,8 +591,9 @@ object build, 1 and 1 in the tower build.
 
 A write to ``ORBIT_LEN`` outside 16 to 4096, to ``QUIET_LEN`` above
 ``ORBIT_LEN``, or to ``RESYNC_DELAY`` below 17, is refused with
-``pslverr``. The window is clipped at the
-end of the orbit.
+``pslverr`` and changes nothing. The check is made on the field, and the
+reserved bits take no part in it, so a write of 0x111 to
+``RESYNC_DELAY`` sets 17. The window is clipped at the end of the orbit.
 
 ``MODEL_ADDR`` selects a shadow word. Every ``MODEL_DATA`` access that is
 not refused advances it to the next word, and from word 15 to word 0 of
@@ -709,7 +710,7 @@ entry is read in the second slot after the write, and slots inside the
 quiet window are skipped. While playback runs, live records are read and
 discarded as usual but produce no event. A replayed event carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
-and link error bits, and the current epoch. Its decision uses the captured
+and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
 by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
 at the same latency as a live event. ``SPY_DONE`` is raised when the last
@@ -746,4 +747,7 @@ Prescale write while events are in flight            order free within 32 cycles
 Cause set and cleared in one cycle                   stays set
 Commit pending when playback starts                  the copy waits for the playback to end
 Window end in the cycle of a decision                the decision counts in its read window
+``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments   ``SPY_STATUS.committed`` is cleared,
+                                                     because every event of the new capture
+                                                     is read after the commit
 ==================================================  ======================================

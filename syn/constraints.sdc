@@ -15,11 +15,11 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
-# a unit's neighbor launches and captures on the same clock tree. The
-# port delays are taken from the clock's arrival at a flop of this unit that
-# hangs on the ungated clock. Before the tree is built that arrival is zero,
-# and after it the neighbor's insertion delay, which the tree adds to this
-# unit's flops, is added at the port as well instead of being left out.
+# a neighbor unit's flops hang on the same clock tree, so the port delays
+# are taken from the clock pin of one of this unit's flops on the ungated
+# clock. Before clock tree synthesis that pin has no latency. After it the
+# ports carry the insertion delay that a neighbor flop sees, which keeps hold
+# repair from buffering every input for the tree alone.
 set reference_pin ""
 set register_clocks [all_registers -edge_triggered -clock_pins]
 foreach pin [get_pins -of_objects [get_nets clk_i]] {
