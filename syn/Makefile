@@ -18,7 +18,7 @@ PNR_UNITS := nb_ttc nb_lnk nb_sort nb_feat nb_tree nb_acc nb_dec nb_mdl nb_spy n
 # nb_tree is laid out at 32 trees, every other unit at its full size
 pnr_params_nb_tree := NumTrees 32
 
-# builds that contain the tree engine take its own netlist
+# builds that contain the tree engine take its abstract in their own variant
 ENGINE := nb_tree_engine
 ENGINE_BUILDS := nb_tree $(TOPS)
 
@@ -28,24 +28,31 @@ GATE_PARAMS := NumTrees 8
 UNIT ?=
 PARAMS ?=
 empty :=
-NICKNAME = $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(empty) ,,$(strip $(PARAMS))))
 RESULTS = $(WORK)/results/asap7
 
 ORFS = cd $(WORK) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK) UNIT=$(UNIT) PARAMS='$(PARAMS)' \
-  HARD_ENGINE=$(if $(filter $(UNIT),$(ENGINE_BUILDS)),1,0)
+  DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK) UNIT=$(UNIT) PARAMS='$(PARAMS)'
 
-TIMING = $(ORFS) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
+# synthesis of a build around the engine reads the engine's abstract
+SYNTH_ORFS = $(ORFS) $(if $(filter $(UNIT),$(ENGINE_BUILDS)),HARD_ENGINE=1 FLOW_VARIANT=engine)
 
-.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine gate clean
+TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
-synth: synth-engine
+.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine gate clean
+
+synth:
 	@for top in $(TOPS); do \
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$top PARAMS='NumTrees 128' || exit 1; \
 	done
 
+# the engine's timing model and outline come from its floorplan
 synth-engine:
 	$(MAKE) --no-print-directory synth-unit UNIT=$(ENGINE) PARAMS=
+	$(MAKE) --no-print-directory abstract-engine UNIT=$(ENGINE) PARAMS=
+
+abstract-engine: check-unit
+	$(ORFS) floorplan
+	$(ORFS) do-generate_abstract ABSTRACT_SOURCE=2_floorplan
 
 pnr:
 	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) PARAMS='$(pnr_params_$(unit))' &&) true
@@ -54,29 +61,24 @@ check-unit:
 	@test -n "$(UNIT)" || { echo "UNIT must name the module to build"; exit 1; }
 	@mkdir -p $(WORK)
 
-# a build around the engine runs yosys with the engine as a black box, then
-# links the two netlists
 synth-unit: check-unit
 ifneq ($(filter $(UNIT),$(ENGINE_BUILDS)),)
 	$(MAKE) --no-print-directory synth-engine
-	$(ORFS) FLOW_VARIANT=blackbox $(RESULTS)/$(NICKNAME)/blackbox/1_2_yosys.v
 endif
-	$(ORFS) synth
-	$(TIMING) TIMING_STAGE=synth RUN_LOG_NAME_STEM=timing_synth
+	$(SYNTH_ORFS) synth
+	$(SYNTH_ORFS) $(TIMING) TIMING_STAGE=synth RUN_LOG_NAME_STEM=timing_synth
 
+# layout is flat, nb_tree included
 pnr-unit: check-unit
-ifneq ($(filter $(UNIT),$(ENGINE_BUILDS)),)
-	$(MAKE) --no-print-directory synth-unit
-endif
 	$(ORFS) finish
-	$(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
+	$(ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
 
 # gate-level check of the object build at a reduced size
 gate:
 	$(MAKE) --no-print-directory synth-engine
 	$(MAKE) --no-print-directory synth-unit UNIT=nb_top_obj PARAMS='$(GATE_PARAMS)'
-	$(SYN_DIR)/gate.sh $(RESULTS)/nb_top_obj_$(subst $(empty) ,,$(GATE_PARAMS))/base/1_2_yosys.v \
-	  $(BUILD_DIR)/gate
+	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(RESULTS)/nb_top_obj_$(subst $(empty) ,,$(GATE_PARAMS))/engine/1_2_yosys.v \
+	  $(RESULTS)/$(ENGINE)/base/1_2_yosys.v
 
 clean:
 	rm -rf $(WORK)

@@ -23,20 +23,6 @@ export VERILOG_DEFINES = -D SYNTHESIS
 export VERILOG_TOP_PARAMS = $(PARAMS)
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
-# the tree engine is synthesized once as its own design (UNIT=nb_tree_engine).
-# Builds that contain it run yosys with the engine as a black box in the
-# blackbox variant, and the base variant links that netlist with the engine's.
-ENGINE = nb_tree_engine
-ifeq ($(HARD_ENGINE),1)
-  ifeq ($(FLOW_VARIANT),blackbox)
-    export SYNTH_BLACKBOXES = $(ENGINE)
-  else
-    export SYNTH_NETLIST_FILES = \
-      $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/blackbox/1_2_yosys.v \
-      $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base/1_2_yosys.v
-  endif
-endif
-
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -46,7 +32,7 @@ export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LIBS)) $(ENGINE_BC_LIB)
 
 # sram macros behind nb_ram_sp
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
@@ -55,6 +41,18 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# the tree engine is synthesized once as its own design (UNIT=nb_tree_engine)
+# and abstracted at floorplan. Builds around it read that abstract as a
+# macro, which keeps every instance of the engine out of their yosys and
+# timing runs.
+ENGINE = nb_tree_engine
+ENGINE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base
+ifeq ($(HARD_ENGINE),1)
+  export ADDITIONAL_LEFS += $(ENGINE_RESULTS)/$(ENGINE).lef
+  export ADDITIONAL_LIBS += $(ENGINE_RESULTS)/$(ENGINE)_WC.lib
+  ENGINE_BC_LIB = $(ENGINE_RESULTS)/$(ENGINE)_BC.lib
+endif
 
 # hold is repaired to a small margin, because the final parasitics move
 # some paths by a few picoseconds after the last repair

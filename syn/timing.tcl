@@ -29,20 +29,20 @@ if {$stage eq "synth"} {
   error "TIMING_STAGE must be synth or final"
 }
 
-# cells and area, without fill and tap cells
+# standard cells and their area without fill and tap cells, and macros by name
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
-set physical 0
 set area 0.0
+set macros [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[is_physical_only_master $master]} {
-    incr physical
-    continue
+  if {[$master isBlock]} {
+    dict incr macros [$master getName]
+  } elseif {![is_physical_only_master $master]} {
+    incr cells
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   }
-  incr cells
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
 
 set slack [dict create]
@@ -54,7 +54,12 @@ foreach corner {WC BC} {
 
 set channel [open $report w]
 puts $channel "design $::env(DESIGN_NAME) $::env(DESIGN_NICKNAME) stage $stage"
-puts $channel [format "cells %d area %.1f um2 physical-only cells %d" $cells $area $physical]
+set macro_list {}
+dict for {name count} $macros {
+  lappend macro_list "$count $name"
+}
+puts $channel [format "cells %d area %.1f um2 macros %s" $cells $area \
+  [expr {[llength $macro_list] > 0 ? [join $macro_list {, }] : "none"}]]
 set worst [lindex [find_timing_paths -path_delay max -corner WC -sort_by_slack] 0]
 if {$worst ne ""} {
   set path [$worst path]
