@@ -268,7 +268,14 @@ if {$stage eq "final"} {
 
 puts [exec head -5 $report]
 if {[llength $failures] > 0} {
-  puts "timing $stage failed: [join $failures {, }]"
+  set channel [open $report a]
+  puts $channel [join $failures "\n"]
+  close $channel
+  set shown [lrange $failures 0 9]
+  if {[llength $failures] > 10} {
+    lappend shown "[expr {[llength $failures] - 10}] more in [file tail $report]"
+  }
+  puts "timing $stage failed: [join $shown {, }]"
   exit 1
 }
 exit 0
