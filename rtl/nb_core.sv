@@ -42,6 +42,11 @@ module nb_core
   localparam int unsigned NumEngines = NumTrees / 4;
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
   localparam int unsigned InFlightCycles = Latency - LatLnk + 1;
+  // a copy waits this long after an epoch change, so no event read with the inactive bank is
+  // still in flight when its first row is written
+  localparam int unsigned EpochHoldCycles = Latency - 2;
+
+  `NB_ASSERT_INIT(hold_covers_flight, EpochHoldCycles + CopyLatency > Latency - LatLnk + 1)
 
   `NB_ASSERT_INIT(trees_multiple_of_four,
                   (NumTrees % 4 == 0) && (NumTrees >= 4) && (NumTrees <= 128))
@@ -93,80 +98,81 @@ module nb_core
   // slot table for the link writers
   localparam int unsigned SlotsBehind = 2;
   localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
-  logic                                                  phase_valid;
-  logic                                                  resync_pulse;
-  logic         [     SlotTable-1:0]                     slot_valid;
-  crossing_t    [     SlotTable-1:0]                     slot_crossing;
+  logic                                                   phase_valid;
+  logic                                                   resync_pulse;
+  logic         [      SlotTable-1:0]                     slot_valid;
+  crossing_t    [      SlotTable-1:0]                     slot_crossing;
 
   // links
-  logic                                                  evt_valid;
-  payload_t                                              evt_payload;
-  tag_t                                                  evt_tag;
-  logic                                                  evt_read;
-  link_status_t [      NumLinks-1:0]                     link_status;
-  logic         [      NumLinks-1:0][LinkCountWidth-1:0] link_errors;
-  logic                                                  link_error;
-  logic                                                  event_error;
+  logic                                                   evt_valid;
+  payload_t                                               evt_payload;
+  tag_t                                                   evt_tag;
+  logic                                                   evt_read;
+  link_status_t [       NumLinks-1:0]                     link_status;
+  logic         [       NumLinks-1:0][LinkCountWidth-1:0] link_errors;
+  logic                                                   link_error;
+  logic                                                   event_error;
 
   // model
-  model_wr_t                                             model_wr;
-  epoch_t                                                epoch;
-  logic                                                  model_valid;
-  logic                                                  copying;
-  logic                                                  pending;
-  logic                                                  commit_done;
-  logic                                                  commit_abort;
-  logic         [              15:0]                     abort_count;
-  logic                                                  shd_req;
-  logic                                                  shd_write;
-  row_addr_t                                             shd_row;
-  logic         [WordIndexWidth-1:0]                     shd_word;
-  logic         [              31:0]                     shd_wdata;
-  logic                                                  shd_ack;
-  logic                                                  shd_err;
-  logic         [              31:0]                     shd_rdata;
+  model_wr_t                                              model_wr;
+  bank_t                                                  bank;
+  epoch_t                                                 epoch;
+  logic                                                   model_valid;
+  logic                                                   copying;
+  logic                                                   pending;
+  logic                                                   commit_done;
+  logic                                                   commit_abort;
+  logic         [AbortCountWidth-1:0]                     abort_count;
+  logic                                                   shd_req;
+  logic                                                   shd_write;
+  row_addr_t                                              shd_row;
+  logic         [ WordIndexWidth-1:0]                     shd_word;
+  logic         [   ApbDataWidth-1:0]                     shd_wdata;
+  logic                                                   shd_ack;
+  logic                                                   shd_err;
+  logic         [   ApbDataWidth-1:0]                     shd_rdata;
 
   // pipeline
-  logic                                                  fv_valid;
-  feature_vec_t                                          fv;
-  tag_t                                                  fv_tag;
-  logic                                                  leaf_valid;
-  phase_t                                                leaf_phase;
-  leaf_t        [    NumEngines-1:0]                     leaf;
-  class_t       [    NumEngines-1:0]                     leaf_class;
-  tag_t                                                  leaf_tag;
-  logic                                                  score_valid;
-  score_vec_t                                            score;
-  tag_t                                                  score_tag;
-  decision_t                                             early;
-  algo_vec_t                                             due;
-  algo_vec_t                                             raw;
-  algo_vec_t                                             pass;
+  logic                                                   fv_valid;
+  feature_vec_t                                           fv;
+  tag_t                                                   fv_tag;
+  logic                                                   leaf_valid;
+  phase_t                                                 leaf_phase;
+  leaf_t        [     NumEngines-1:0]                     leaf;
+  class_t       [     NumEngines-1:0]                     leaf_class;
+  tag_t                                                   leaf_tag;
+  logic                                                   score_valid;
+  score_vec_t                                             score;
+  tag_t                                                   score_tag;
+  decision_t                                              early;
+  algo_vec_t                                              due;
+  algo_vec_t                                              raw;
+  algo_vec_t                                              pass;
 
   // monitor and spy registers
-  logic                                                  ext_req;
-  logic                                                  ext_write;
-  logic         [  ApbAddrWidth-1:0]                     ext_addr;
-  logic         [  ApbDataWidth-1:0]                     ext_wdata;
-  logic         [  ApbDataWidth-1:0]                     ext_rdata;
-  logic                                                  ext_err;
-  logic                                                  mon_snapshot;
-  logic                                                  spy_stopped;
-  logic                                                  spy_done;
+  logic                                                   ext_req;
+  logic                                                   ext_write;
+  logic         [   ApbAddrWidth-1:0]                     ext_addr;
+  logic         [   ApbDataWidth-1:0]                     ext_wdata;
+  logic         [   ApbDataWidth-1:0]                     ext_rdata;
+  logic                                                   ext_err;
+  logic                                                   mon_snapshot;
+  logic                                                   spy_stopped;
+  logic                                                   spy_done;
 
   // playback into the link receivers
-  logic                                                  pb_active;
-  logic                                                  pb_valid;
-  payload_t                                              pb_payload;
-  err_cause_t                                            pb_cause;
-  link_mask_t                                            pb_link_err;
-  logic                                                  evt_live;
-  logic                                                  pb_due_valid;
-  algo_vec_t                                             pb_due;
-  logic                                                  playing;
+  logic                                                   pb_active;
+  logic                                                   pb_valid;
+  payload_t                                               pb_payload;
+  err_cause_t                                             pb_cause;
+  link_mask_t                                             pb_link_err;
+  logic                                                   evt_live;
+  logic                                                   pb_due_valid;
+  algo_vec_t                                              pb_due;
+  logic                                                   playing;
 
   // read cycle of every slot while running
-  logic                                                  slot_start;
+  logic                                                   slot_start;
 
   assign slot_start = enable && running && (phase == '0);
 
@@ -285,8 +291,9 @@ module nb_core
       .tready_o       (lnk_tready_o),
       .enable_i       (enable),
       .link_en_i      (link_en),
+      .bank_i         (bank),
       .epoch_i        (epoch),
-      .model_ok_i     (model_valid && !copying),
+      .model_valid_i  (model_valid),
       .running_i      (running),
       .phase_i        (phase),
       .phase_valid_i  (phase_valid),
@@ -314,8 +321,8 @@ module nb_core
 
   // model store
   nb_mdl #(
-      .NumTrees      (NumTrees),
-      .InFlightCycles(InFlightCycles)
+      .NumTrees       (NumTrees),
+      .EpochHoldCycles(EpochHoldCycles)
   ) u_mdl (
       .clk_i,
       .rst_ni             (rst_n),
@@ -328,12 +335,14 @@ module nb_core
       .shd_err_o          (shd_err),
       .shd_rdata_o        (shd_rdata),
       .commit_req_i       (commit_req),
+      .enable_i           (enable),
       .window_open_i      (window_open),
       .window_left_i      (window_left),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_read),
+      .restart_i          (restart),
       .playback_active_i  (playing),
       .model_wr_o         (model_wr),
+      .bank_o             (bank),
       .epoch_o            (epoch),
       .model_valid_o      (model_valid),
       .copying_o          (copying),
@@ -423,9 +432,10 @@ module nb_core
       .dec_o
   );
 
-  // monitor and spy register ranges
-  localparam logic [2:0] ExtMon = 3'b100;
-  localparam logic [2:0] ExtSpy = 3'b101;
+  // monitor and spy register ranges, by the top address bits
+  localparam int unsigned ExtSelWidth = 3;
+  localparam logic [ExtSelWidth-1:0] ExtMon = 3'b100;
+  localparam logic [ExtSelWidth-1:0] ExtSpy = 3'b101;
 
   logic mon_sel;
   logic spy_sel;
@@ -434,8 +444,8 @@ module nb_core
   logic [ApbDataWidth-1:0] spy_rdata;
   logic spy_err;
 
-  assign mon_sel   = ext_addr[ApbAddrWidth-1-:3] == ExtMon;
-  assign spy_sel   = ext_addr[ApbAddrWidth-1-:3] == ExtSpy;
+  assign mon_sel   = ext_addr[ApbAddrWidth-1-:ExtSelWidth] == ExtMon;
+  assign spy_sel   = ext_addr[ApbAddrWidth-1-:ExtSelWidth] == ExtSpy;
   assign ext_rdata = mon_sel ? mon_rdata : (spy_sel ? spy_rdata : '0);
   assign ext_err   = mon_sel ? mon_err : (spy_sel ? spy_err : 1'b1);
 
@@ -507,23 +517,36 @@ module nb_core
   localparam int unsigned Flight = Latency - LatLnk;
 
   logic [Flight-1:0] flight_valid_q;
-  logic [Flight-1:0] flight_model_q;
   crossing_t [Flight-1:0] flight_crossing_q;
   epoch_t [Flight-1:0] flight_epoch_q;
+  bank_t [Flight-1:0] flight_bank_q;
+  logic [NumBanks-1:0] bank_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       flight_valid_q <= '0;
-      flight_model_q <= '0;
     end else begin
       flight_valid_q <= {flight_valid_q[Flight-2:0], evt_valid};
-      flight_model_q <= {flight_model_q[Flight-2:0], evt_valid && !evt_tag.cause.model};
     end
   end
 
   always_ff @(posedge clk_i) begin
     flight_crossing_q <= {flight_crossing_q[Flight-2:0], evt_tag.crossing};
     flight_epoch_q <= {flight_epoch_q[Flight-2:0], evt_tag.epoch};
+    flight_bank_q <= {flight_bank_q[Flight-2:0], evt_tag.bank};
+  end
+
+  // banks carried by the events between the read and the early decision
+  always_comb begin
+    bank_in_flight = '0;
+    if (evt_valid) begin
+      bank_in_flight[evt_tag.bank] = 1'b1;
+    end
+    for (int unsigned k = 0; k < Flight; k++) begin
+      if (flight_valid_q[k]) begin
+        bank_in_flight[flight_bank_q[k]] = 1'b1;
+      end
+    end
   end
 
   `NB_ASSERT(DecisionAtFixedLatency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
@@ -531,10 +554,11 @@ module nb_core
              rst_n)
   `NB_ASSERT(DecisionEpochBound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
              rst_n)
-  // events read during a copy carry the model cause, every other event sees no row written
-  `NB_ASSERT(CopyOnlyWhenEmpty,
-             model_wr.valid |-> !(evt_valid && !evt_tag.cause.model) && (flight_model_q == '0),
+  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
              clk_i, rst_n)
+  // the model bus never writes a bank that an event in flight is evaluated by
+  `NB_ASSERT(NoWriteIntoFlightBank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i, rst_n)
+  `NB_ASSERT(NoWriteIntoActiveBank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module nb_lnk
     localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth
 ) (
     input  logic                                                 clk_i,
-    // the ready outputs follow the reset level, the flops use it asynchronously
+    // the ready checks read the reset level, the flops use it asynchronously
     // verilator lint_off SYNCASYNCNET
     input  logic                                                 rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -22,8 +22,10 @@ module nb_lnk
     // control
     input  logic                                                 enable_i,
     input  logic         [     NumLinks-1:0]                     link_en_i,
+    // model state from nb_mdl, stamped on each event from a registered copy
+    input  bank_t                                                bank_i,
     input  epoch_t                                               epoch_i,
-    input  logic                                                 model_ok_i,
+    input  logic                                                 model_valid_i,
     // slot timing from nb_ttc
     input  logic                                                 running_i,
     input  phase_t                                               phase_i,
@@ -64,6 +66,15 @@ module nb_lnk
 
   typedef logic [LinkStickyBits-1:0] flags_t;
 
+  // the model state in force in the cycle before the read
+  typedef struct packed {
+    bank_t  bank;
+    epoch_t epoch;
+    logic   valid;
+  } stamp_t;
+
+  logic                                           tready_q;
+  stamp_t                                         stamp_q;
   logic       [LeadWidth-1:0]                     slot_q;
   logic                                           read;
   logic                                           deliver_any;
@@ -99,8 +110,26 @@ module nb_lnk
   link_mask_t                                     event_link_err;
   err_cause_t                                     event_cause;
 
-  // no backpressure, ready whenever out of reset
-  assign tready_o = {NumLinks{rst_ni}};
+  // no backpressure, ready from one cycle after reset ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q <= 1'b0;
+    end else begin
+      tready_q <= 1'b1;
+    end
+  end
+
+  assign tready_o = {NumLinks{tready_q}};
+
+  // bank, epoch and model valid are taken together from one register, so an event carries the
+  // values in force in the cycle before its read and the three always agree
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= '{bank: bank_i, epoch: epoch_i, valid: model_valid_i};
+    end
+  end
 
   // slot index of the alignment buffers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,7 +227,7 @@ module nb_lnk
         end
       end
     end
-    cause.model = !model_ok_i;
+    cause.model = !stamp_q.valid;
   end
 
   // a replayed event keeps its captured causes and takes the model cause of the current read
@@ -207,7 +236,7 @@ module nb_lnk
     event_link_err = link_err;
     if (pb_active_i) begin
       event_cause       = pb_cause_i;
-      event_cause.model = pb_cause_i.model || !model_ok_i;
+      event_cause.model = pb_cause_i.model || !stamp_q.valid;
       event_link_err    = pb_link_err_i;
     end
   end
@@ -220,7 +249,8 @@ module nb_lnk
     tag_d.cause     = event_cause;
     tag_d.link_err  = event_link_err;
     tag_d.playback  = pb_active_i;
-    tag_d.epoch     = epoch_i;
+    tag_d.bank      = stamp_q.bank;
+    tag_d.epoch     = stamp_q.epoch;
   end
 
   // event register
@@ -297,9 +327,17 @@ module nb_lnk
   // checks
   `NB_ASSERT_INIT(payload_fits, NumLinks * RecordWidth == PayloadWidth)
   `NB_ASSERT_INIT(links_fit_mask, NumLinks <= MaxLinks)
-  `NB_ASSERT(tready_high, tready_o == '1)
   `NB_ASSERT_KNOWN(tready_known, tready_o)
-  `NB_ASSERT(tready_follows_reset, tready_o == {NumLinks{rst_ni}}, clk_i, 1'b1)
+  `NB_ASSERT(tready_low_in_reset, !rst_ni |-> tready_o == '0, clk_i, 1'b1)
+  `NB_ASSERT(tready_low_first_cycle, rst_ni && !$past(rst_ni) |-> tready_o == '0, clk_i, 1'b1)
+  `NB_ASSERT(tready_high_after_first, rst_ni && $past(rst_ni) |-> tready_o == '1, clk_i, 1'b1)
+  `NB_ASSERT(enable_needs_ready, enable_i |-> tready_q)
+  `NB_ASSERT(model_bank_is_epoch_bit, bank_i == epoch_i[0])
+  `NB_ASSERT(tag_bank_is_epoch_bit, evt_valid_o |-> evt_tag_o.bank == evt_tag_o.epoch[0])
+  `NB_ASSERT(tag_model_stamp, evt_valid_o && !evt_tag_o.playback |-> evt_tag_o.cause.model == !$past
+                              (model_valid_i, 2))
+  `NB_ASSERT(tag_epoch_stamp, evt_valid_o |-> (evt_tag_o.epoch == $past(epoch_i, 2)
+                              ) && (evt_tag_o.bank == $past(bank_i, 2)))
   `NB_ASSERT(read_in_phase0, event_now |-> phase_i == '0 && running_i)
   `NB_ASSERT(one_read_per_slot, event_now |-> !$past(event_now) && !$past(event_now, 2) && !$past
                                 (event_now, 3))

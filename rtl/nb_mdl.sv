@@ -4,7 +4,8 @@ module nb_mdl
   import nb_pkg::*;
 #(
     parameter int unsigned NumTrees = 128,
-    parameter int unsigned InFlightCycles = 20,
+    // cycles after an epoch change (or reset) before a copy may start: L - 2
+    parameter int unsigned EpochHoldCycles = 20,
     localparam int unsigned TreeRows = 2 * NumTrees,
     localparam int unsigned RowCount = TreeRows + TailRows
 ) (
@@ -21,13 +22,15 @@ module nb_mdl
     output logic      [   ApbDataWidth-1:0] shd_rdata_o,
     // commit conditions
     input  logic                            commit_req_i,
+    input  logic                            enable_i,
     input  logic                            window_open_i,
     input  logic      [WindowLeftWidth-1:0] window_left_i,
     input  logic                            restart_scheduled_i,
-    input  logic                            evt_read_i,
+    input  logic                            restart_i,
     input  logic                            playback_active_i,
     // active model
     output model_wr_t                       model_wr_o,
+    output bank_t                           bank_o,
     output epoch_t                          epoch_o,
     output logic                            model_valid_o,
     output logic                            copying_o,
@@ -39,11 +42,9 @@ module nb_mdl
 
   localparam int unsigned SramAddrWidth = $clog2(ShadowTreeRows);
   localparam int unsigned TailIndexWidth = $clog2(TailRows);
-  localparam int unsigned InFlightWidth = $clog2(InFlightCycles + 1);
+  localparam int unsigned HoldWidth = $clog2(EpochHoldCycles + 1);
   localparam int unsigned WordWidth = ApbDataWidth;
-
-  // cycles from the start decision to the first row on the bus
-  localparam int unsigned CopyLatency = 2;
+  localparam row_addr_t LastIndex = row_addr_t'(RowCount - 1);
 
   typedef logic [SramAddrWidth-1:0] sram_addr_t;
   typedef logic [TailIndexWidth-1:0] tail_index_t;
@@ -51,6 +52,8 @@ module nb_mdl
 
   `NB_ASSERT_INIT(trees_in_range, (NumTrees >= 1) && (TreeRows <= ShadowTreeRows))
   `NB_ASSERT_INIT(word_is_row_slice, WordsPerRow * WordWidth == RowWidth)
+  `NB_ASSERT_INIT(hold_nonzero, EpochHoldCycles >= 1)
+  `NB_ASSERT_INIT(two_banks, NumBanks == 2)
 
   // row map
   function automatic logic tree_row(row_addr_t row);
@@ -69,16 +72,19 @@ module nb_mdl
   logic pending_q, pending_d;
   logic copying_q, copying_d;
   logic model_valid_q, model_valid_d;
+  bank_t bank_q, bank_d;
   epoch_t epoch_q, epoch_d;
   logic done_q, done_d;
   logic abort_q, abort_d;
   logic [AbortCountWidth-1:0] abort_count_q, abort_count_d;
-  logic [InFlightWidth-1:0] in_flight_q, in_flight_d;
-  logic open_pending_q, last_open_q;
+  logic [HoldWidth-1:0] hold_q, hold_d;
+  logic open_q, last_open_q;
   logic start;
   logic window_end;
+  logic abort_now;
+  logic flush;
 
-  // copy pipeline
+  // copy pipeline: shadow read, then the bus register
   logic issue_q, issue_d;
   row_addr_t issue_index_q, issue_index_d;
   logic issue;
@@ -89,6 +95,7 @@ module nb_mdl
   row_addr_t read_row_q;
   logic write_last_q;
   logic wr_valid_q;
+  bank_t wr_bank_q;
   row_addr_t wr_row_q;
   row_data_t wr_data_q;
 
@@ -104,23 +111,30 @@ module nb_mdl
   logic [WordIndexWidth-1:0] shd_word_q;
   logic [WordWidth-1:0] shd_tail_word_q;
 
-  // events in flight
+  // cycles left before events read with the inactive bank have all left the pipeline
   always_comb begin
-    in_flight_d = in_flight_q;
-    if (evt_read_i) begin
-      in_flight_d = InFlightWidth'(InFlightCycles);
-    end else if (in_flight_q != '0) begin
-      in_flight_d = in_flight_q - 1'b1;
+    hold_d = hold_q;
+    if (done_d) begin
+      hold_d = HoldWidth'(EpochHoldCycles);
+    end else if (hold_q != '0) begin
+      hold_d = hold_q - 1'b1;
     end
   end
 
   // copy start
-  assign start = pending_q && !copying_q && window_open_i && (in_flight_q == '0) && !evt_read_i
-      && !restart_scheduled_i && !playback_active_i
+  assign start = pending_q && !copying_q && enable_i && window_open_i && !restart_scheduled_i
+      && !playback_active_i && (hold_q == '0)
       && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency));
 
-  // a window ends when it closes, or when its last cycle runs straight into the next window
-  assign window_end = open_pending_q && (!window_open_i || last_open_q);
+  // a window that was open with the commit pending ends when it closes, when its last cycle runs
+  // straight into the next window, when a restart takes effect or when the block is disabled
+  assign window_end = open_q && (!window_open_i || last_open_q || restart_i || !enable_i);
+
+  // a last row still on the bus in the cycle the window ends comes too late, so it aborts
+  assign abort_now = window_end && pending_q;
+
+  // a copy that aborts stops at once, no row after the abort cycle reaches the bus
+  assign flush = abort_now && copying_q;
 
   // row issue
   assign issue = start || issue_q;
@@ -132,8 +146,11 @@ module nb_mdl
     issue_d = issue_q;
     issue_index_d = issue_index_q;
     if (issue) begin
-      issue_d = issue_index != row_addr_t'(RowCount - 1);
+      issue_d = issue_index != LastIndex;
       issue_index_d = issue_index + 1'b1;
+    end
+    if (flush) begin
+      issue_d = 1'b0;
     end
   end
 
@@ -142,6 +159,7 @@ module nb_mdl
     pending_d = pending_q;
     copying_d = copying_q;
     model_valid_d = model_valid_q;
+    bank_d = bank_q;
     epoch_d = epoch_q;
     done_d = 1'b0;
     abort_d = 1'b0;
@@ -155,17 +173,21 @@ module nb_mdl
       copying_d = 1'b1;
     end
 
-    if (window_end && pending_q && !copying_q) begin
+    if (abort_now) begin
+      // the commit stays pending, the active bank and the epoch stay as they were
       abort_d = 1'b1;
       if (abort_count_q != '1) begin
         abort_count_d = abort_count_q + 1'b1;
       end
-    end
-
-    if (write_last_q) begin
+      if (flush) begin
+        copying_d = 1'b0;
+      end
+    end else if (write_last_q) begin
+      // the copied bank becomes the active one, pointer and epoch flip together
       pending_d = 1'b0;
       copying_d = 1'b0;
       model_valid_d = 1'b1;
+      bank_d = !bank_q;
       epoch_d = epoch_q + 1'b1;
       done_d = 1'b1;
     end
@@ -173,48 +195,51 @@ module nb_mdl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q      <= 1'b0;
-      copying_q      <= 1'b0;
-      model_valid_q  <= 1'b0;
-      epoch_q        <= '0;
-      done_q         <= 1'b0;
-      abort_q        <= 1'b0;
-      abort_count_q  <= '0;
-      in_flight_q    <= '0;
-      open_pending_q <= 1'b0;
-      last_open_q    <= 1'b0;
-      issue_q        <= 1'b0;
-      issue_index_q  <= '0;
-      read_valid_q   <= 1'b0;
-      read_last_q    <= 1'b0;
-      read_row_q     <= '0;
-      write_last_q   <= 1'b0;
-      wr_valid_q     <= 1'b0;
+      pending_q     <= 1'b0;
+      copying_q     <= 1'b0;
+      model_valid_q <= 1'b0;
+      bank_q        <= '0;
+      epoch_q       <= '0;
+      done_q        <= 1'b0;
+      abort_q       <= 1'b0;
+      abort_count_q <= '0;
+      hold_q        <= HoldWidth'(EpochHoldCycles);
+      open_q        <= 1'b0;
+      last_open_q   <= 1'b0;
+      issue_q       <= 1'b0;
+      issue_index_q <= '0;
+      read_valid_q  <= 1'b0;
+      read_last_q   <= 1'b0;
+      read_row_q    <= '0;
+      write_last_q  <= 1'b0;
+      wr_valid_q    <= 1'b0;
     end else begin
-      pending_q      <= pending_d;
-      copying_q      <= copying_d;
-      model_valid_q  <= model_valid_d;
-      epoch_q        <= epoch_d;
-      done_q         <= done_d;
-      abort_q        <= abort_d;
-      abort_count_q  <= abort_count_d;
-      in_flight_q    <= in_flight_d;
-      open_pending_q <= window_open_i && pending_q && !copying_q && !start;
-      last_open_q    <= window_left_i == WindowLeftWidth'(1);
-      issue_q        <= issue_d;
-      issue_index_q  <= issue_index_d;
-      read_valid_q   <= issue;
-      read_last_q    <= issue && (issue_index == row_addr_t'(RowCount - 1));
-      read_row_q     <= issue_row;
-      write_last_q   <= read_last_q;
-      wr_valid_q     <= read_valid_q;
+      pending_q     <= pending_d;
+      copying_q     <= copying_d;
+      model_valid_q <= model_valid_d;
+      bank_q        <= bank_d;
+      epoch_q       <= epoch_d;
+      done_q        <= done_d;
+      abort_q       <= abort_d;
+      abort_count_q <= abort_count_d;
+      hold_q        <= hold_d;
+      open_q        <= window_open_i && enable_i && pending_q;
+      last_open_q   <= window_left_i == WindowLeftWidth'(1);
+      issue_q       <= issue_d;
+      issue_index_q <= issue_index_d;
+      read_valid_q  <= issue && !flush;
+      read_last_q   <= issue && (issue_index == LastIndex) && !flush;
+      read_row_q    <= issue_row;
+      write_last_q  <= read_last_q && !flush;
+      wr_valid_q    <= read_valid_q && !flush;
     end
   end
 
-  // bus row and data are only looked at with the valid bit, so they have no reset
+  // bus bank, row and data are only looked at with the valid bit, so they have no reset
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
-      wr_row_q <= read_row_q;
+      wr_bank_q <= !bank_q;
+      wr_row_q  <= read_row_q;
       if (tail_row(read_row_q)) begin
         wr_data_q <= tail_q[tail_index(read_row_q)];
       end else begin
@@ -300,8 +325,10 @@ module nb_mdl
 
   // outputs
   assign model_wr_o.valid = wr_valid_q;
+  assign model_wr_o.bank = wr_bank_q;
   assign model_wr_o.row = wr_row_q;
   assign model_wr_o.data = wr_data_q;
+  assign bank_o = bank_q;
   assign epoch_o = epoch_q;
   assign model_valid_o = model_valid_q;
   assign copying_o = copying_q;
@@ -311,15 +338,43 @@ module nb_mdl
   assign abort_count_o = abort_count_q;
 
   // checks
+`ifndef SYNTHESIS
+  // cycles since the epoch last changed or reset ended, saturating
+  localparam int unsigned SinceWidth = HoldWidth + 1;
+
+  logic [SinceWidth-1:0] since_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_epoch_q <= '0;
+    end else if (epoch_d != epoch_q) begin
+      since_epoch_q <= '0;
+    end else if (since_epoch_q != '1) begin
+      since_epoch_q <= since_epoch_q + 1'b1;
+    end
+  end
+`endif
+
   // the disable condition of each check reads the reset synchronously
   // verilator lint_off SYNCASYNCNET
   `NB_ASSERT_NEVER(AccessDuringCopy, issue && shd_req_i && !shd_refused)
   `NB_ASSERT_NEVER(ReqDuringRead, shd_req_i && shd_read_q)
   `NB_ASSERT(CopyingIsPending, copying_q |-> pending_q)
-  `NB_ASSERT(StartInWindow,
-             start |-> window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
+  `NB_ASSERT(
+      StartInWindow,
+      start |-> enable_i && window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
+  `NB_ASSERT(StartAfterEpochHold, start |-> since_epoch_q >= SinceWidth'(EpochHoldCycles))
   `NB_ASSERT(BusOnlyWhileCopying, wr_valid_q |-> copying_q)
+  `NB_ASSERT(BusNeverActiveBank, wr_valid_q |-> wr_bank_q != bank_q)
+  `NB_ASSERT(BankIsEpochBit, bank_q == epoch_q[0])
+  `NB_ASSERT(BankFlipsWithDone, (bank_q != $past(bank_q)) || (epoch_q != $past(epoch_q)
+                                ) |-> done_q && (epoch_q == $past(epoch_q) + 1'b1))
+  `NB_ASSERT(ValidSetByDone, model_valid_q && !$past(model_valid_q) |-> done_q)
   `NB_ASSERT_NEVER(DoneWithAbort, done_q && abort_q)
+  `NB_ASSERT(NoBusAfterAbort, abort_q |-> !wr_valid_q)
+  `NB_ASSERT(AbortKeepsPending, abort_q |-> pending_q)
+  `NB_ASSERT(FirstRowAtCopyLatency, $past(start, CopyLatency)
+                                    && copying_q |-> wr_valid_q && (wr_row_q == '0))
   `NB_ASSERT(RowsInOrder, wr_valid_q && $past(wr_valid_q) |-> (wr_row_q == $past(wr_row_q)
                           + 1'b1) || (($past(wr_row_q)
                           == row_addr_t'(TreeRows - 1)) && (wr_row_q == row_addr_t'(RowBias))))
@@ -327,10 +382,12 @@ module nb_mdl
   `NB_ASSERT(DoneAfterLastRow, done_q |-> $past(wr_valid_q) && ($past(wr_row_q)
                                == row_addr_t'(RowLast)))
   `NB_ASSERT_KNOWN(BusValidKnown, wr_valid_q)
-  `NB_ASSERT_KNOWN(BusKnown, wr_valid_q ? wr_row_q : '0)
-  `NB_ASSERT_KNOWN(StateKnown, {pending_q, copying_q, model_valid_q, epoch_q, done_q, abort_q})
+  `NB_ASSERT_KNOWN(BusKnown, wr_valid_q ? {wr_bank_q, wr_row_q} : '0)
+  `NB_ASSERT_KNOWN(StateKnown, {pending_q, copying_q, model_valid_q, bank_q, epoch_q, done_q,
+                                abort_q})
   `NB_ASSERT_KNOWN(AckKnown, shd_ack_o)
   `NB_COVER(CoverAbort, abort_q)
+  `NB_COVER(CoverAbortCopying, abort_q && $past(copying_q))
   `NB_COVER(CoverDone, done_q)
   // verilator lint_on SYNCASYNCNET
 
