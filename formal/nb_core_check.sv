@@ -9,9 +9,9 @@ module nb_core_check
     input logic                     evt_valid,
     input tag_t                     evt_tag,
     input crossing_t                crossing,
+    input bank_t                    bank,
     input epoch_t                   epoch,
     input logic                     model_valid,
-    input logic                     copying,
     input model_wr_t                model_wr,
     input decision_t                early
 );
@@ -21,15 +21,13 @@ module nb_core_check
   // cycles from the read to the decision before the output delay
   localparam int unsigned Flight = Latency - LatLnk + 1;
 
-  logic model_ok;
-
-  assign model_ok = model_valid && !copying;
-
-  // reads in flight
-  logic      [Flight-1:0] read_q;
-  logic      [Flight-1:0] ok_q;
-  crossing_t [Flight-1:0] crossing_q;
-  epoch_t    [Flight-1:0] epoch_q;
+  // reads in flight, and the crossing of the read cycle and the model state of the cycle
+  // before it, which is what an event carries
+  logic      [  Flight-1:0] read_q;
+  crossing_t [  Flight-1:0] crossing_q;
+  logic      [    Flight:0] valid_q;
+  bank_t     [    Flight:0] bank_q;
+  epoch_t    [    Flight:0] epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,15 +38,26 @@ module nb_core_check
   end
 
   always_ff @(posedge clk_i) begin
-    ok_q       <= {ok_q[Flight-2:0], model_ok};
     crossing_q <= {crossing_q[Flight-2:0], crossing};
-    epoch_q    <= {epoch_q[Flight-2:0], epoch};
+    valid_q    <= {valid_q[Flight-1:0], model_valid};
+    bank_q     <= {bank_q[Flight-1:0], bank};
+    epoch_q    <= {epoch_q[Flight-1:0], epoch};
   end
 
-  // model-valid reads in flight, from the read cycle to the cycle before the decision
-  logic ok_flight;
+  // banks of the reads in flight, from the read cycle to the cycle of the decision
+  logic [NumBanks-1:0] bank_busy;
 
-  assign ok_flight = (evt_read && model_ok) || |(read_q[Flight-2:0] & ok_q[Flight-2:0]);
+  always_comb begin
+    bank_busy = '0;
+    if (evt_read) begin
+      bank_busy[bank_q[0]] = 1'b1;
+    end
+    for (int unsigned k = 0; k < Flight; k++) begin
+      if (read_q[k]) begin
+        bank_busy[bank_q[k+1]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -62,22 +71,24 @@ module nb_core_check
 `endif
 `ifdef FV_CORE_EPOCH
       if (evt_valid) begin
-        tag_epoch_at_read : assert (evt_tag.epoch == epoch_q[0]);
+        tag_epoch_at_read : assert (evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1]);
+        tag_bank_is_epoch_bit : assert (evt_tag.bank == evt_tag.epoch[0]);
       end
-      if (evt_valid && !ok_q[0]) begin
+      if (evt_valid && !valid_q[1]) begin
         tag_model_at_read : assert (evt_tag.cause.model);
       end
-      if (early.valid) begin
-        decision_epoch : assert (early.epoch == epoch_q[Flight-1]);
+      if (evt_valid && valid_q[1] && !evt_tag.playback) begin
+        tag_no_model_cause : assert (!evt_tag.cause.model);
       end
-      if (early.valid && !ok_q[Flight-1]) begin
+      if (early.valid) begin
+        decision_epoch : assert (early.epoch == epoch_q[Flight]);
+        decision_bank_is_epoch_bit : assert (bank_q[Flight] == early.epoch[0]);
+      end
+      if (early.valid && !valid_q[Flight]) begin
         decision_model_errored : assert (early.error);
       end
-      if (ok_flight) begin
-        no_row_in_flight : assert (!model_wr.valid);
-      end
-      if (|(read_q & ok_q)) begin
-        epoch_held_in_flight : assert (epoch == epoch_q[0]);
+      if (model_wr.valid) begin
+        no_row_into_flight_bank : assert (!bank_busy[model_wr.bank]);
       end
 `endif
     end
@@ -94,9 +105,9 @@ bind nb_core nb_core_check #(
     .evt_valid,
     .evt_tag,
     .crossing,
+    .bank,
     .epoch,
     .model_valid,
-    .copying,
     .model_wr,
     .early
 );

@@ -17,9 +17,9 @@ module nb_core_sva
     input logic      evt_valid,
     input tag_t      evt_tag,
     input crossing_t crossing,
+    input bank_t     bank,
     input epoch_t    epoch,
     input logic      model_valid,
-    input logic      copying,
     input model_wr_t model_wr,
     input decision_t early
 );
@@ -27,15 +27,12 @@ module nb_core_sva
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
   localparam int unsigned Flight = Latency - LatLnk + 1;
 
-  logic model_ok;
-
-  assign model_ok = model_valid && !copying;
-
-  logic      [Flight-1:0] read_q;
-  logic      [Flight-1:0] ok_q;
-  crossing_t [Flight-1:0] crossing_q;
-  epoch_t    [Flight-1:0] epoch_q;
-  logic                   ok_flight;
+  logic      [  Flight-1:0] read_q;
+  crossing_t [  Flight-1:0] crossing_q;
+  logic      [    Flight:0] valid_q;
+  bank_t     [    Flight:0] bank_q;
+  epoch_t    [    Flight:0] epoch_q;
+  logic      [NumBanks-1:0] bank_busy;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,22 +43,37 @@ module nb_core_sva
   end
 
   always_ff @(posedge clk_i) begin
-    ok_q       <= {ok_q[Flight-2:0], model_ok};
     crossing_q <= {crossing_q[Flight-2:0], crossing};
-    epoch_q    <= {epoch_q[Flight-2:0], epoch};
+    valid_q    <= {valid_q[Flight-1:0], model_valid};
+    bank_q     <= {bank_q[Flight-1:0], bank};
+    epoch_q    <= {epoch_q[Flight-1:0], epoch};
   end
 
-  assign ok_flight = (evt_read && model_ok) || |(read_q[Flight-2:0] & ok_q[Flight-2:0]);
+  always_comb begin
+    bank_busy = '0;
+    if (evt_read) begin
+      bank_busy[bank_q[0]] = 1'b1;
+    end
+    for (int unsigned k = 0; k < Flight; k++) begin
+      if (read_q[k]) begin
+        bank_busy[bank_q[k+1]] = 1'b1;
+      end
+    end
+  end
 
   `NB_ASSERT(ReadToDecisionLatency, early.valid == read_q[Flight-1], clk_i, rst_n)
   `NB_ASSERT(ReadToDecisionCrossing, early.valid |-> early.crossing == crossing_q[Flight-1], clk_i,
              rst_n)
-  `NB_ASSERT(ReadToDecisionEpoch, early.valid |-> early.epoch == epoch_q[Flight-1], clk_i, rst_n)
-  `NB_ASSERT(ModelCauseErrored, early.valid && !ok_q[Flight-1] |-> early.error, clk_i, rst_n)
-  `NB_ASSERT(TagEpochAtRead, evt_valid |-> evt_tag.epoch == epoch_q[0], clk_i, rst_n)
-  `NB_ASSERT(TagModelAtRead, evt_valid && !ok_q[0] |-> evt_tag.cause.model, clk_i, rst_n)
-  `NB_ASSERT(NoRowInFlight, ok_flight |-> !model_wr.valid, clk_i, rst_n)
-  `NB_ASSERT(EpochHeldInFlight, |(read_q & ok_q) |-> epoch == epoch_q[0], clk_i, rst_n)
+  `NB_ASSERT(ReadToDecisionEpoch, early.valid |-> early.epoch == epoch_q[Flight], clk_i, rst_n)
+  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i,
+             rst_n)
+  `NB_ASSERT(ModelCauseErrored, early.valid && !valid_q[Flight] |-> early.error, clk_i, rst_n)
+  `NB_ASSERT(TagEpochAtRead, evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1],
+             clk_i, rst_n)
+  `NB_ASSERT(TagModelAtRead, evt_valid && !valid_q[1] |-> evt_tag.cause.model, clk_i, rst_n)
+  `NB_ASSERT(TagNoModelCause, evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model,
+             clk_i, rst_n)
+  `NB_ASSERT(NoRowIntoFlightBank, model_wr.valid |-> !bank_busy[model_wr.bank], clk_i, rst_n)
 
 endmodule
 
@@ -199,9 +211,9 @@ bind nb_core nb_core_sva #(
     .evt_valid,
     .evt_tag,
     .crossing,
+    .bank,
     .epoch,
     .model_valid,
-    .copying,
     .model_wr,
     .early
 );
