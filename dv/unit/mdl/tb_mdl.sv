@@ -1,15 +1,15 @@
 module tb_mdl
   import nb_pkg::*;
 #(
-    parameter int unsigned NumTrees = 128
+    parameter int unsigned NumTrees = 128,
+    parameter int unsigned EpochHoldCycles = 20
 );
 
-  localparam int unsigned InFlightCycles = 20;
   localparam int unsigned TreeRows = 2 * NumTrees;
   localparam int unsigned RowCount = TreeRows + TailRows;
   localparam int unsigned Words = WordsPerRow;
-  // cycles from the start decision to the first row on the bus: shadow read, bus register
-  localparam int unsigned CopyLatency = 2;
+  localparam int unsigned CopyCycles = RowCount + CopyLatency;
+  localparam int unsigned TestRow = (TreeRows > 10) ? 10 : TreeRows - 1;
   localparam int unsigned WatchdogCycles = 400000;
 
   logic clk = 1'b0;
@@ -18,29 +18,31 @@ module tb_mdl
   logic shd_req = 1'b0;
   logic shd_write = 1'b0;
   row_addr_t shd_row = '0;
-  logic [3:0] shd_word = '0;
-  logic [31:0] shd_wdata = '0;
+  logic [WordIndexWidth-1:0] shd_word = '0;
+  logic [ApbDataWidth-1:0] shd_wdata = '0;
   logic shd_ack;
   logic shd_err;
-  logic [31:0] shd_rdata;
+  logic [ApbDataWidth-1:0] shd_rdata;
   logic commit_req = 1'b0;
+  logic enable = 1'b1;
   logic window_open = 1'b0;
   logic [WindowLeftWidth-1:0] window_left = '0;
   logic restart_scheduled = 1'b0;
-  logic evt_read = 1'b0;
+  logic restart = 1'b0;
   logic playback = 1'b0;
   model_wr_t model_wr;
+  bank_t bank;
   epoch_t epoch;
   logic model_valid;
   logic copying;
   logic pending;
   logic done;
   logic abort;
-  logic [15:0] abort_count;
+  logic [AbortCountWidth-1:0] abort_count;
 
   nb_mdl #(
-      .NumTrees      (NumTrees),
-      .InFlightCycles(InFlightCycles)
+      .NumTrees       (NumTrees),
+      .EpochHoldCycles(EpochHoldCycles)
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -53,12 +55,14 @@ module tb_mdl
       .shd_err_o          (shd_err),
       .shd_rdata_o        (shd_rdata),
       .commit_req_i       (commit_req),
+      .enable_i           (enable),
       .window_open_i      (window_open),
       .window_left_i      (window_left),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_read),
+      .restart_i          (restart),
       .playback_active_i  (playback),
       .model_wr_o         (model_wr),
+      .bank_o             (bank),
       .epoch_o            (epoch),
       .model_valid_o      (model_valid),
       .copying_o          (copying),
@@ -73,7 +77,7 @@ module tb_mdl
   // checking
   int unsigned checks = 0;
   int unsigned errors = 0;
-  longint unsigned cycle = 0;
+  longint cycle = 0;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -84,28 +88,36 @@ module tb_mdl
     end
   endtask
 
-  // reference model, written from the commit rules
+  // reference model of the commit rules, one step per cycle
   logic [31:0] mirror[RowCount][Words];
-  bit m_pending, m_started;
-  longint m_start_cycle;
-  longint m_last_read;
-  bit m_open_pending;
-  bit m_last_open;
-  bit m_abort_next;
+  bit m_pending;
+  bit m_pending_last;
+  bit m_copying;
+  bit m_rows_due;
+  longint m_start;
+  bit m_done;
+  bit m_abort;
   int unsigned m_epoch;
+  bit m_bank;
   bit m_valid;
   int unsigned m_aborts;
-  bit m_done_now;
+  longint m_epoch_since;
+  bit m_in_window;
+  longint m_window_last;
   bit m_read_due;
   bit m_read_err;
   logic [31:0] m_read_data;
+
+  // what the tests look at
   int unsigned rows_seen;
   longint first_row_cycle;
   longint last_row_cycle;
   longint done_cycle;
   longint start_cycle;
+  longint abort_cycle;
   int unsigned dones;
   int unsigned aborts_seen;
+  int unsigned starts;
 
   function automatic int unsigned seq_row(int unsigned i);
     return (i < TreeRows) ? i : RowBias + i - TreeRows;
@@ -117,21 +129,21 @@ module tb_mdl
     return -1;
   endfunction
 
-  function automatic bit copy_running();
-    return m_started && (cycle >= m_start_cycle + 1) && (cycle <= m_start_cycle + RowCount + 1);
-  endfunction
-
+  // cleared by reset, the epoch hold counts from the first cycle out of reset
   task automatic model_reset();
     m_pending = 0;
-    m_started = 0;
-    m_last_read = -1000;
-    m_open_pending = 0;
-    m_last_open = 0;
-    m_abort_next = 0;
+    m_pending_last = 0;
+    m_copying = 0;
+    m_rows_due = 0;
+    m_done = 0;
+    m_abort = 0;
     m_epoch = 0;
+    m_bank = 0;
     m_valid = 0;
     m_aborts = 0;
-    m_done_now = 0;
+    m_epoch_since = cycle + 1;
+    m_in_window = 0;
+    m_window_last = 0;
     m_read_due = 0;
   endtask
 
@@ -139,55 +151,59 @@ module tb_mdl
 
   always @(posedge clk) begin
     bit start;
-    bit in_flight_ok;
-    bit exp_valid;
-    int unsigned exp_row;
+    bit pending_now;
+    bit copying_now;
+    bit window_end;
+    bit abort_now;
+    bit row_now;
+    bit last_row;
+    int unsigned row_index;
     int slot;
     cycle++;
     if (!rst_n) begin
       model_reset();
       check(
           !pending && !copying && !model_wr.valid && !done && !abort && !model_valid
-            && epoch == 0 && abort_count == 0,
+            && epoch == 0 && bank == 0 && abort_count == 0,
           "outputs in reset");
     end else begin
-      // outputs of this cycle
-      exp_valid = m_started && (cycle >= m_start_cycle + CopyLatency)
-          && (cycle < m_start_cycle + CopyLatency + RowCount);
-      check(model_wr.valid == exp_valid, $sformatf(
-            "bus valid %0b, expected %0b", model_wr.valid, exp_valid));
-      if (exp_valid) begin
-        exp_row = seq_row(int'(cycle - m_start_cycle - CopyLatency));
-        check(model_wr.row == row_addr_t'(exp_row), $sformatf(
-              "bus row %0d, expected %0d", model_wr.row, exp_row));
+      // bus of this cycle
+      row_now   = m_rows_due && (cycle >= m_start + CopyLatency);
+      row_index = int'(cycle - m_start - CopyLatency);
+      last_row  = row_now && (row_index == RowCount - 1);
+      check(model_wr.valid == row_now, $sformatf(
+            "bus valid %0b, expected %0b", model_wr.valid, row_now));
+      if (row_now) begin
+        check(model_wr.row == row_addr_t'(seq_row(row_index)), $sformatf(
+              "bus row %0d, expected %0d", model_wr.row, seq_row(row_index)));
+        check(model_wr.bank == !m_bank, "bus writes the inactive bank");
         for (int w = 0; w < Words; w++) begin
-          check(model_wr.data[32*w+:32] == mirror[row_slot(exp_row)][w], $sformatf(
-                "bus row %0d word %0d", exp_row, w));
+          check(model_wr.data[32*w+:32] == mirror[row_index][w], $sformatf(
+                "bus row %0d word %0d", seq_row(row_index), w));
         end
         if (rows_seen == 0) first_row_cycle = cycle;
         last_row_cycle = cycle;
         rows_seen++;
       end
-      m_done_now = m_started && (cycle == m_start_cycle + CopyLatency + RowCount);
-      if (m_done_now) begin
-        m_started = 0;
-        m_pending = 0;
-        m_epoch = (m_epoch + 1) % 256;
-        m_valid = 1;
+
+      // state of this cycle
+      check(done == m_done, $sformatf("done %0b, expected %0b", done, m_done));
+      check(abort == m_abort, $sformatf("abort %0b, expected %0b", abort, m_abort));
+      check(copying == m_copying, $sformatf("copying %0b, expected %0b", copying, m_copying));
+      check(pending == m_pending, $sformatf("pending %0b, expected %0b", pending, m_pending));
+      check(epoch == epoch_t'(m_epoch), $sformatf("epoch %0d, expected %0d", epoch, m_epoch));
+      check(bank == m_bank, $sformatf("bank %0b, expected %0b", bank, m_bank));
+      check(model_valid == m_valid, "model valid");
+      check(abort_count == AbortCountWidth'(m_aborts), $sformatf(
+            "abort count %0d, expected %0d", abort_count, m_aborts));
+      if (m_done) begin
         done_cycle = cycle;
         dones++;
       end
-      check(done == m_done_now, "done pulse");
-      check(copying == copy_running(), $sformatf("copying %0b", copying));
-      check(pending == m_pending, $sformatf("pending %0b, expected %0b", pending, m_pending));
-      check(epoch == epoch_t'(m_epoch), $sformatf("epoch %0d, expected %0d", epoch, m_epoch));
-      check(model_valid == m_valid, "model valid");
-      check(abort == m_abort_next, $sformatf("abort %0b, expected %0b", abort, m_abort_next));
-      if (m_abort_next) begin
-        m_aborts = (m_aborts == 65535) ? m_aborts : m_aborts + 1;
+      if (m_abort) begin
+        abort_cycle = cycle;
         aborts_seen++;
       end
-      check(abort_count == 16'(m_aborts), "abort count");
 
       // shadow read answer
       check(shd_ack == (m_read_due || (shd_req && shd_write)), "shadow ack");
@@ -197,43 +213,75 @@ module tb_mdl
         check(shd_rdata == (m_read_err ? 32'h0 : m_read_data), "read data");
       end
 
-      // copy start
-      in_flight_ok = (longint'(cycle) - m_last_read > InFlightCycles) && !evt_read;
-      start = m_pending && !m_started && window_open && in_flight_ok && !restart_scheduled
-          && !playback && (window_left >= RowCount + CopyLatency);
+      pending_now = m_pending;
+      copying_now = m_copying;
+
+      // the window that was open in the last cycle ends when it runs out, at a restart, or
+      // when the block is disabled
+      window_end = m_in_window && ((cycle > m_window_last) || restart || !enable);
+
+      // an attempt pending through the window's last cycle aborts unless its last row was
+      // written in that cycle or before
+      abort_now = window_end && m_pending_last && pending_now;
+
+      start = pending_now && !copying_now && enable && window_open && !restart_scheduled && !playback
+          && (cycle - m_epoch_since >= EpochHoldCycles) && (window_left >= CopyCycles);
+
+      // next cycle
+      m_done = 0;
+      m_abort = abort_now;
+      m_pending_last = pending_now;
+      if (abort_now) begin
+        m_aborts = (m_aborts == 2 ** AbortCountWidth - 1) ? m_aborts : m_aborts + 1;
+        if (m_copying) begin
+          m_copying  = 0;
+          m_rows_due = 0;
+        end
+      end else if (last_row) begin
+        m_done = 1;
+        m_copying = 0;
+        m_rows_due = 0;
+        m_pending = 0;
+        m_epoch = (m_epoch + 1) % 256;
+        m_bank = !m_bank;
+        m_valid = 1;
+        m_epoch_since = cycle + 1;
+      end
       if (start) begin
-        m_started = 1;
-        m_start_cycle = cycle;
+        m_copying = 1;
+        m_rows_due = 1;
+        m_start = cycle;
         start_cycle = cycle;
+        starts++;
       end
 
-      // abort on the cycle after the last open cycle, pulse one cycle later
-      m_abort_next = m_open_pending && (!window_open || m_last_open) && m_pending && !m_started;
-      if (m_abort_next && start) m_abort_next = 1;
-      m_open_pending = window_open && m_pending && !m_started;
-      m_last_open = window_left == 1;
+      if (window_open && enable) begin
+        if (!m_in_window || window_end) m_window_last = cycle + window_left - 1;
+        m_in_window = 1;
+      end else begin
+        m_in_window = 0;
+      end
 
       // shadow access
       m_read_due = 0;
       if (shd_req) begin
         slot = row_slot(shd_row);
         if (shd_write) begin
-          check(shd_err == ((slot < 0) || m_pending), $sformatf(
+          check(shd_err == ((slot < 0) || pending_now), $sformatf(
                 "write refusal %0b row %0d", shd_err, shd_row));
-          if (slot >= 0 && !m_pending) mirror[slot][shd_word] = shd_wdata;
+          if (slot >= 0 && !pending_now) mirror[slot][shd_word] = shd_wdata;
         end else begin
           m_read_due  = 1;
-          m_read_err  = (slot < 0) || copy_running() || start;
+          m_read_err  = (slot < 0) || copying_now || start;
           m_read_data = (slot < 0) ? 0 : mirror[slot][shd_word];
         end
       end
 
-      if (evt_read) m_last_read = cycle;
-      if (commit_req && !m_pending) m_pending = 1;
+      if (commit_req && !pending_now) m_pending = 1;
     end
   end
 
-  // stimulus helpers, inputs change on the falling edge
+  // stimulus helpers, inputs change on the falling edge, and cycle + 1 is the cycle they drive
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk);
   endtask
@@ -243,7 +291,7 @@ module tb_mdl
     shd_req   = 1;
     shd_write = 1;
     shd_row   = row_addr_t'(row);
-    shd_word  = 4'(word);
+    shd_word  = WordIndexWidth'(word);
     shd_wdata = data;
     @(posedge clk);
     err = shd_err;
@@ -256,7 +304,7 @@ module tb_mdl
     shd_req   = 1;
     shd_write = 0;
     shd_row   = row_addr_t'(row);
-    shd_word  = 4'(word);
+    shd_word  = WordIndexWidth'(word);
     @(negedge clk);
     shd_req = 0;
     @(posedge clk);
@@ -283,19 +331,16 @@ module tb_mdl
     commit_req = 0;
   endtask
 
-  // closed for n cycles, an event read in every fourth cycle when asked
-  task automatic gap(int unsigned n, bit events = 0);
-    for (int unsigned i = 0; i < n; i++) begin
-      window_open = 0;
-      window_left = '0;
-      evt_read = events && (i % 4 == 0);
-      tick();
-    end
-    evt_read = 0;
+  task automatic gap(int unsigned n);
+    window_open = 0;
+    window_left = '0;
+    tick(n);
   endtask
 
-  task automatic window(int unsigned n);
-    for (int unsigned i = 0; i < n; i++) begin
+  // a window of n cycles, of which only the first cut are driven when cut is given
+  task automatic window(int unsigned n, int unsigned cut = 0);
+    int unsigned driven = (cut == 0) ? n : cut;
+    for (int unsigned i = 0; i < driven; i++) begin
       window_open = 1;
       window_left = WindowLeftWidth'(n - i);
       tick();
@@ -357,7 +402,7 @@ module tb_mdl
     gap(30);
     request_commit();
     gap(30);
-    window(RowCount + CopyLatency);
+    window(CopyCycles);
     gap(8);
     expect_commit_done(done_before);
     check(aborts_seen == 0, "no abort in an exact window");
@@ -369,12 +414,247 @@ module tb_mdl
     gap(30);
     request_commit();
     gap(30);
-    window(RowCount + CopyLatency - 1);
+    window(CopyCycles - 1);
     gap(8);
-    check(dones == done_before && aborts_seen == 1, "one cycle short aborts");
-    window(RowCount + CopyLatency);
+    check(dones == done_before && aborts_seen == 1 && starts == 0, "one cycle short aborts");
+    window(CopyCycles);
     gap(8);
     expect_commit_done(done_before);
+  endtask
+
+  // the start is held until the window has exactly the copy length left, then one cycle less
+  task automatic test_last_start();
+    longint release_cycle;
+    longint close_cycle;
+    load_model(22);
+    gap(30);
+    request_commit();
+    gap(30);
+    playback = 1;
+    fork
+      window(CopyCycles + 40);
+      begin
+        tick(40);
+        release_cycle = cycle + 1;
+        playback = 0;
+      end
+    join
+    close_cycle = cycle + 1;
+    gap(8);
+    check(starts == 1 && start_cycle == release_cycle, "start with the copy length left");
+    check(last_row_cycle == close_cycle - 1, "last row in the last cycle of the window");
+    check(dones == 1 && done_cycle == close_cycle && aborts_seen == 0, "done, no abort");
+    load_model(23);
+    gap(30);
+    request_commit();
+    gap(30);
+    playback = 1;
+    fork
+      window(CopyCycles + 40);
+      begin
+        tick(41);
+        playback = 0;
+      end
+    join
+    close_cycle = cycle + 1;
+    gap(8);
+    check(starts == 1 && dones == 1, "no start one cycle later");
+    check(aborts_seen == 1 && abort_cycle == close_cycle + 1, "abort when the window closes");
+    check(pending && !copying, "still pending");
+  endtask
+
+  // the window closes in the cycle after the last row, the copy is done and not aborted
+  task automatic test_close_on_last_row();
+    longint open_cycle;
+    load_model(24);
+    gap(30);
+    request_commit();
+    gap(30);
+    open_cycle = cycle + 1;
+    window(CopyCycles);
+    gap(8);
+    check(start_cycle == open_cycle, "start as the window opens");
+    check(last_row_cycle == open_cycle + CopyCycles - 1, "last row in the last open cycle");
+    check(done_cycle == open_cycle + CopyCycles, "done as the window closes");
+    check(aborts_seen == 0 && abort_count == 0 && !pending, "no abort");
+    check(bank == 1 && epoch == 1 && model_valid, "bank 1 active");
+  endtask
+
+  // a second commit in the same window waits out the epoch hold
+  task automatic test_back_to_back();
+    longint first_done;
+    load_model(25);
+    gap(30);
+    request_commit();
+    gap(30);
+    fork
+      window(3 * CopyCycles + EpochHoldCycles + 20);
+      begin
+        wait (done);
+        @(negedge clk);
+        first_done = cycle + 1;
+        commit_req = 1;
+        tick();
+        commit_req = 0;
+      end
+    join
+    gap(8);
+    check(dones == 2 && starts == 2 && aborts_seen == 0, "two commits in one window");
+    check(start_cycle == first_done + EpochHoldCycles, $sformatf(
+          "second start %0d cycles after the epoch change", start_cycle - first_done));
+    check(epoch == 2 && bank == 0, "epoch 2 in bank 0");
+    // a request in the cycle of the last row finds the commit pending and is dropped
+    request_commit();
+    gap(30);
+    fork
+      window(3 * CopyCycles + EpochHoldCycles + 20);
+      begin
+        wait (copying);
+        tick(CopyCycles - 1);
+        check(model_wr.valid && model_wr.row == row_addr_t'(RowLast), "last row on the bus");
+        commit_req = 1;
+        tick();
+        commit_req = 0;
+      end
+    join
+    gap(8);
+    check(dones == 3 && starts == 3 && !pending, "request during the last row dropped");
+    check(epoch == 3 && bank == 1, "epoch 3 in bank 1");
+  endtask
+
+  // the window of n cycles ends at cycle k because the block is disabled, and the timing unit
+  // keeps it open for that one cycle
+  task automatic window_disable(int unsigned n, int unsigned k, output longint disable_at);
+    for (int unsigned i = 0; i < k; i++) begin
+      window_open = 1;
+      window_left = WindowLeftWidth'(n - i);
+      tick();
+    end
+    enable = 0;
+    disable_at = cycle + 1;
+    window_left = WindowLeftWidth'(n - k);
+    tick();
+    gap(1);
+  endtask
+
+  // the window of n cycles ends at cycle k with a restart, scheduled in the cycles before, and
+  // the new numbering opens a window of m cycles at once when m is not 0
+  task automatic window_restart(int unsigned n, int unsigned k, int unsigned m,
+                                output longint restart_at);
+    int unsigned scheduled = (k > 21) ? 20 : k - 1;
+    for (int unsigned i = 0; i < k; i++) begin
+      window_open = 1;
+      window_left = WindowLeftWidth'(n - i);
+      restart_scheduled = i + scheduled >= k;
+      tick();
+    end
+    restart_scheduled = 0;
+    restart = 1;
+    restart_at = cycle + 1;
+    if (m == 0) begin
+      gap(1);
+    end else begin
+      window(m, 1);
+    end
+    restart = 0;
+    if (m > 1) window(m - 1);
+  endtask
+
+  task automatic test_disable_copy();
+    longint disable_at;
+    int unsigned rows_before;
+    load_model(26);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_disable(320, CopyCycles / 2, disable_at);
+    gap(4);
+    check(starts == 1 && aborts_seen == 1 && abort_cycle == disable_at + 1, "abort at the disable");
+    check(last_row_cycle == disable_at, "no row after the disable");
+    check(pending && !copying && dones == 0 && epoch == 0 && bank == 0, "commit stays pending");
+    rows_before = rows_seen;
+    // disabled, an open window neither starts nor aborts
+    window(320);
+    check(starts == 1 && aborts_seen == 1 && rows_seen == rows_before, "no copy while disabled");
+    enable = 1;
+    gap(30);
+    window(320);
+    gap(8);
+    check(dones == 1 && aborts_seen == 1 && model_valid && bank == 1, "retry after the enable");
+    check(rows_seen == rows_before + RowCount, "full copy from row 0");
+    // disable in the cycle of the last row: abort
+    load_model(27);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_disable(320, CopyCycles - 1, disable_at);
+    enable = 1;
+    gap(8);
+    check(last_row_cycle == disable_at, "last row in the disable cycle");
+    check(dones == 1 && aborts_seen == 2 && pending && epoch == 1, "last row too late aborts");
+    window(320);
+    gap(8);
+    check(dones == 2 && aborts_seen == 2 && !pending, "retry");
+    // disable in the cycle after the last row: done
+    load_model(28);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_disable(320, CopyCycles, disable_at);
+    enable = 1;
+    gap(8);
+    check(done_cycle == disable_at, "done in the disable cycle");
+    check(dones == 3 && aborts_seen == 2 && !pending && epoch == 3, "no abort after the last row");
+  endtask
+
+  task automatic test_restart_copy();
+    longint restart_at;
+    int unsigned rows_before;
+    load_model(30);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_restart(320, CopyCycles / 2, 0, restart_at);
+    gap(8);
+    check(starts == 1 && aborts_seen == 1 && abort_cycle == restart_at + 1, "abort at the restart");
+    check(last_row_cycle == restart_at, "no row after the restart");
+    check(pending && dones == 0 && epoch == 0 && !model_valid, "model state kept");
+    rows_before = rows_seen;
+    gap(30);
+    window(320);
+    gap(8);
+    check(dones == 1 && rows_seen == rows_before + RowCount, "next window completes from row 0");
+    // the new numbering opens a window at the restart: the copy starts again in the next cycle
+    load_model(31);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_restart(320, CopyCycles / 2, 319, restart_at);
+    gap(8);
+    check(aborts_seen == 2 && abort_cycle == restart_at + 1, "abort at the second restart");
+    check(starts == 4 && start_cycle == restart_at + 1, "start in the new window");
+    check(dones == 2 && !pending && epoch == 2, "copy in the new window");
+    // restart in the cycle of the last row: abort
+    load_model(32);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_restart(320, CopyCycles - 1, 0, restart_at);
+    gap(8);
+    check(last_row_cycle == restart_at, "last row in the restart cycle");
+    check(dones == 2 && aborts_seen == 3 && pending, "last row too late aborts");
+    window(320);
+    gap(8);
+    check(dones == 3 && !pending, "retry");
+    // restart in the cycle after the last row: done
+    load_model(33);
+    gap(30);
+    request_commit();
+    gap(30);
+    window_restart(320, CopyCycles, 0, restart_at);
+    gap(8);
+    check(done_cycle == restart_at, "done in the restart cycle");
+    check(dones == 4 && aborts_seen == 3 && !pending && epoch == 4, "no abort after the last row");
   endtask
 
   task automatic test_refusals();
@@ -382,10 +662,12 @@ module tb_mdl
     logic [31:0] data;
     load_model(5);
     // reads of rows that do not exist
-    shadow_read(261, 0, data, err);
+    shadow_read(RowLast + 1, 0, data, err);
     check(err, "read of row 261 refused");
     shadow_write(511, 3, 32'h1234, err);
     check(err, "write of row 511 refused");
+    shadow_read(TreeRows, 0, data, err);
+    check(err || TreeRows == ShadowTreeRows, "read of the first missing tree row refused");
     shadow_read(257, 5, data, err);
     check(!err, "tail read accepted");
     gap(10);
@@ -400,19 +682,19 @@ module tb_mdl
       window(320);
       begin
         wait (copying);
-        tick(5);
-        shadow_write(10, 1, 32'hcafe_f00d, err);
+        tick(2);
+        shadow_write(TestRow, 1, 32'hcafe_f00d, err);
         check(err, "write while copying refused");
-        shadow_read(10, 1, data, err);
+        shadow_read(TestRow, 1, data, err);
         check(err && data == 0, "read while copying refused and zero");
         shadow_read(258, 1, data, err);
         check(err, "tail read while copying refused");
       end
     join
     gap(4);
-    shadow_read(10, 1, data, err);
+    shadow_read(TestRow, 1, data, err);
     check(!err, "read after the copy accepted");
-    shadow_write(10, 1, 32'h0bad_cafe, err);
+    shadow_write(TestRow, 1, 32'h0bad_cafe, err);
     check(!err, "write after the copy accepted");
   endtask
 
@@ -421,8 +703,7 @@ module tb_mdl
     int unsigned done_before = dones;
     load_model(6);
     request_commit();
-    // events up to the slot done_before the window opens
-    gap(200, 1);
+    gap(200);
     open_cycle = cycle + 1;
     window(320);
     gap(4);
@@ -445,6 +726,7 @@ module tb_mdl
       gap(4);
       expect_commit_done(done_before);
       check(rows_seen == RowCount, "every row on the bus");
+      check(bank == bank_t'((k + 1) % 2), "bank flips with every commit");
     end
   endtask
 
@@ -454,36 +736,38 @@ module tb_mdl
       gap(4);
       request_commit();
       gap(25);
-      window(RowCount + CopyLatency + (k % 7));
+      window(CopyCycles + (k % 7));
+      if (k == 254) check(epoch == 255 && bank == 1, "epoch 255 in bank 1");
+      if (k == 255) check(epoch == 0 && bank == 0, "epoch wraps to 0 in bank 0");
     end
     gap(4);
-    check(dones == 258, "258 commits");
-    check(epoch == 8'd2, "epoch wrapped to 2");
+    check(dones == 258 && aborts_seen == 0, "258 commits");
+    check(epoch == 8'd2 && bank == 0, "epoch wrapped to 2");
     check(model_valid, "model valid after wrap");
   endtask
 
   task automatic test_reset_copy();
+    longint reset_end;
     load_model(8);
     request_commit();
     gap(30);
-    fork
-      window(320);
-      begin
-        wait (copying);
-        tick(100);
-        do_reset();
-        // first cycle after reset
-        commit_req = 1;
-        tick();
-        commit_req = 0;
-      end
-    join
-    check(!model_valid && epoch == 0, "reset clears the model state");
+    // the timing unit is reset too, so the window ends with the reset
+    window(320, CopyCycles / 2);
+    check(copying && rows_seen > 0, "reset in mid-copy");
+    do_reset();
+    reset_end  = cycle + 1;
+    // first cycle after reset
+    commit_req = 1;
+    tick();
+    commit_req = 0;
+    check(!model_valid && epoch == 0 && bank == 0 && !copying, "reset clears the model state");
+    check(last_row_cycle < reset_end - 3, "no row after the reset");
     check(pending, "request in the first cycle after reset is pending");
     gap(10);
     window(320);
     gap(4);
-    check(model_valid && epoch == 1 && dones == 1, "commit after reset");
+    check(model_valid && epoch == 1 && bank == 1 && dones == 1, "commit after reset");
+    check(start_cycle == reset_end + EpochHoldCycles, "the hold counts from the end of reset");
   endtask
 
   task automatic test_holdoff();
@@ -503,10 +787,17 @@ module tb_mdl
         playback = 0;
         tick(2);
         check(copying, "start once both are clear");
+        // playback and a scheduled restart in mid-copy do not stop it
+        tick(5);
+        playback = 1;
+        restart_scheduled = 1;
+        tick(5);
+        playback = 0;
+        restart_scheduled = 0;
       end
     join
     gap(4);
-    check(dones == 1, "one commit");
+    check(dones == 1 && aborts_seen == 0, "one commit");
     // a window too short once the holds clear
     load_model(19);
     request_commit();
@@ -515,7 +806,7 @@ module tb_mdl
     fork
       window(400);
       begin
-        tick(140);
+        tick(401 - CopyCycles);
         playback = 0;
       end
     join
@@ -532,28 +823,7 @@ module tb_mdl
     end
     gap(3);
     check(aborts_seen == 65540, "every short window aborts");
-    check(abort_count == 16'hFFFF, "abort count saturates");
-  endtask
-
-  task automatic test_late_event();
-    int unsigned done_before = dones;
-    longint open_cycle;
-    load_model(21);
-    request_commit();
-    gap(40);
-    open_cycle = cycle + 1;
-    fork
-      window(320);
-      begin
-        evt_read = 1;
-        tick();
-        evt_read = 0;
-      end
-    join
-    gap(4);
-    expect_commit_done(done_before);
-    check(start_cycle == open_cycle + InFlightCycles + 1,
-          "an event read in the window holds the start");
+    check(abort_count == '1, "abort count saturates");
   endtask
 
   // watchdog
@@ -566,6 +836,7 @@ module tb_mdl
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "bus_rows";
+    $display("%0d trees, %0d rows, epoch hold %0d", NumTrees, RowCount, EpochHoldCycles);
     do_reset();
     tick(2);
     case (name)
@@ -573,6 +844,11 @@ module tb_mdl
       "abort_retry": test_abort_retry();
       "exact_window": test_exact_window();
       "short_window": test_short_window();
+      "last_start": test_last_start();
+      "close_on_last_row": test_close_on_last_row();
+      "back_to_back": test_back_to_back();
+      "disable_copy": test_disable_copy();
+      "restart_copy": test_restart_copy();
       "refusals": test_refusals();
       "cycle_count": test_cycle_count();
       "bus_rows": test_bus_rows();
@@ -580,7 +856,6 @@ module tb_mdl
       "reset_copy": test_reset_copy();
       "holdoff": test_holdoff();
       "abort_saturate": test_abort_saturate();
-      "late_event": test_late_event();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");

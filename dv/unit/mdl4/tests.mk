@@ -1,0 +1,16 @@
+UNIT_TESTS += unit/mdl4:last_cycle
+UNIT_TESTS += unit/mdl4:abort_retry
+UNIT_TESTS += unit/mdl4:exact_window
+UNIT_TESTS += unit/mdl4:short_window
+UNIT_TESTS += unit/mdl4:last_start
+UNIT_TESTS += unit/mdl4:close_on_last_row
+UNIT_TESTS += unit/mdl4:back_to_back
+UNIT_TESTS += unit/mdl4:disable_copy
+UNIT_TESTS += unit/mdl4:restart_copy
+UNIT_TESTS += unit/mdl4:refusals
+UNIT_TESTS += unit/mdl4:cycle_count
+UNIT_TESTS += unit/mdl4:bus_rows
+UNIT_TESTS += unit/mdl4:epoch_wrap
+UNIT_TESTS += unit/mdl4:reset_copy
+UNIT_TESTS += unit/mdl4:holdoff
+UNIT_TESTS += unit/mdl4:abort_saturate
