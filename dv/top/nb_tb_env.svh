@@ -274,7 +274,9 @@ class nb_env;
       check(bus.spy_tvalid !== 1'b1, "spy_tvalid_o high in reset");
       return;
     end
-    if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    // tready rises one cycle after the logic leaves reset
+    if (cycle == reset_release + 2) check(bus.lnk_tready == '0, "tready high in the first cycle");
+    else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
     if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");

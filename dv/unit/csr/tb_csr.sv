@@ -62,6 +62,7 @@ module tb_csr
   logic window_open = 0;
   logic [WindowLeftWidth-1:0] window_left = '0;
   model_wr_t model_wr;
+  bank_t bank;
   epoch_t epoch;
   logic model_valid, copying, pending, commit_done, commit_abort;
   logic [15:0] abort_count;
@@ -167,8 +168,8 @@ module tb_csr
   );
 
   nb_mdl #(
-      .NumTrees      (NumTrees),
-      .InFlightCycles(20)
+      .NumTrees       (NumTrees),
+      .EpochHoldCycles(20)
   ) u_mdl (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -181,12 +182,14 @@ module tb_csr
       .shd_err_o          (shd_err),
       .shd_rdata_o        (shd_rdata),
       .commit_req_i       (commit_req),
+      .enable_i           (1'b1),
       .window_open_i      (window_open),
       .window_left_i      (window_left),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_read),
+      .restart_i          (restart),
       .playback_active_i  (1'b0),
       .model_wr_o         (model_wr),
+      .bank_o             (bank),
       .epoch_o            (epoch),
       .model_valid_o      (model_valid),
       .copying_o          (copying),
@@ -541,6 +544,8 @@ module tb_csr
     tick(2);
     check(copying, "copy running");
     rd('h064, 0, 1);
+    // the window stays open until the copy is done, a close in mid-copy would abort it
+    tick(30);
     window_open = 0;
     window_left = 0;
     tick(60);

@@ -19,8 +19,10 @@ module tb_lnk;
   crossing_t                                               quiet_start = '0;
   logic         [   OrbitLenWidth-1:0]                     quiet_len = '0;
   logic         [        NumLinks-1:0]                     link_en = '1;
+  bank_t                                                   bank = '0;
   epoch_t                                                  epoch = '0;
-  logic                                                    model_ok = 1'b1;
+  logic                                                    model_valid = 1'b1;
+  logic                                                    rst_n_last = 1'b0;
 
   logic         [        NumLinks-1:0][     LinkWidth-1:0] tdata = '0;
   logic         [        NumLinks-1:0][     UserWidth-1:0] tuser = '0;
@@ -99,8 +101,9 @@ module tb_lnk;
       .tready_o       (tready),
       .enable_i       (enable),
       .link_en_i      (link_en),
+      .bank_i         (bank),
       .epoch_i        (epoch),
-      .model_ok_i     (model_ok),
+      .model_valid_i  (model_valid),
       .running_i      (running),
       .phase_i        (phase),
       .phase_valid_i  (phase_valid),
@@ -179,6 +182,7 @@ module tb_lnk;
         check_eq("cause", evt_tag.cause, e.cause);
         check_eq("link_err", evt_tag.link_err, e.link_err);
         check_eq("epoch", evt_tag.epoch, e.epoch);
+        check_eq("bank", evt_tag.bank, e.epoch % 2);
         check_eq("playback", evt_tag.playback, e.playback);
         check_eq("tag valid", evt_tag.valid, 1);
         checks++;
@@ -228,8 +232,9 @@ module tb_lnk;
     enable = en_plan;
     ttc_resync = seg.hw_resync_level.exists(cur);
     sw_resync = seg.sw_resync.exists(cur);
-    model_ok = mdl.model_ok_at(seg, cur);
+    model_valid = mdl.model_ok_at(seg, cur);
     epoch = epoch_t'(mdl.epoch_at(cur));
+    bank = epoch[0];
     orbit_len = OrbitLenWidth'(seg.orbit_len);
     resync_delay = ResyncDelayWidth'(seg.delay);
     quiet_start = crossing_t'(seg.quiet_start);
@@ -266,6 +271,7 @@ module tb_lnk;
     @(negedge clk);
     cur++;
     check_outputs();
+    rst_n_last = rst_n;
     drive_inputs();
     #1;
     // the read pulses depend on the playback inputs of this cycle, so they are checked after them
@@ -273,8 +279,9 @@ module tb_lnk;
       check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
       check_eq("evt_live", evt_live, mdl.events.exists(cur + 1) && !mdl.events[cur+1].playback);
     end
+    // ready rises one cycle after reset ends
     checks++;
-    if (tready !== {NumLinks{rst_n}}) fail("tready does not follow reset");
+    if (tready !== {NumLinks{rst_n && rst_n_last}}) fail("tready does not follow reset");
     if (cur > Watchdog) begin
       $display("TEST FAILED");
       $fatal(1, "watchdog");

@@ -386,11 +386,12 @@ package tb_lnk_pkg;
           end
         end
         if (open && !delivered) continue;
-        cause.model = !model_ok_at(seg, rc);
+        // the model state is the one in force in the cycle before the read
+        cause.model = !model_ok_at(seg, rc - 1);
         e.crossing = x;
         e.orbit_lsb = slot_orbit[m] % 16;
         e.cause = int'(cause);
-        e.epoch = epoch_at(rc);
+        e.epoch = epoch_at(rc - 1);
         if (cause != 0) errored++;
         events[rc+1] = e;
       end
