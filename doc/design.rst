@@ -48,12 +48,14 @@ Event tag
 ---------
 
 Every event carries a tag beside its data: valid, crossing ID, orbit
-LSBs, error causes, per-link error bits, the playback bit and the model
-epoch. The tag is formed at the read in ``nb_lnk`` and each unit delays it
-by its own latency, so tag and data reach every stage together. No unit
-looks the event up in shared state later. The epoch and the model error
-cause are bound at the read, from the commit engine's state in that
-cycle.
+LSBs, error causes, per-link error bits, the playback bit, the model bank
+and the model epoch. The tag is formed at the read in ``nb_lnk`` and each
+unit delays it by its own latency, so tag and data reach every stage
+together. No unit looks the event up in shared state later. The bank, the
+epoch and the model error cause are taken at the read from one register
+of the commit engine's bank pointer, epoch and model valid bit, so an
+event carries the state of the cycle before its read and the three always
+belong to the same commit.
 
 Pipeline and latency
 --------------------
@@ -105,16 +107,33 @@ Model store
 
 The shadow tree rows are held in 16 ``fakeram7_256x32`` macros, one per
 32-bit word of a row, so an APB write touches one macro and the commit
-reads all 16 at once. The 5 tail rows are flops. The active model is not a
-central bank: each consumer captures its own rows from the registered
-model write bus (``nb_tree`` the tree rows, ``nb_acc`` the biases,
-``nb_dec`` the cuts). The active bank needs no reset because every event
-read before the first completed commit is errored.
+reads all 16 at once. The 5 tail rows are flops. The active model has two
+banks and is not held centrally. Each consumer keeps both banks of its own
+rows and captures them from the registered model write bus (``nb_tree``
+the tree rows, ``nb_acc`` the biases, ``nb_dec`` the cuts). Each bus row
+carries its target bank, which is always the inactive one, and every stage
+selects its fields by the bank in the event tag. The banks need no reset
+because every event read before the first completed commit is errored.
 
-The commit engine starts a copy only when the quiet window is open, the
-pipeline is empty, no restart is scheduled and the window has at least as
-many cycles left as there are rows. Because the decision is taken before
-the first row is written, the active model is never left half updated by
+``nb_mdl`` keeps the active-bank pointer beside the epoch, and the two
+flip together, so the pointer always equals bit 0 of the epoch. A copy
+starts when the commit is pending, the block is enabled, the quiet window
+is open with at least the row count plus 2 cycles left, no restart is
+scheduled, no playback runs and the epoch has been stable for ``L - 2``
+cycles. That hold replaces any count of events in flight. The last event
+stamped with the old bank is read in the cycle of the flip and leaves as
+an early decision ``L - 2`` cycles later, two cycles before the first row
+of the next copy can reach the bus.
+
+The copy is a two-stage pipeline, a shadow read and then the bus
+register, issuing one row per cycle in row order. The engine tracks the
+window that was open with the commit pending. The window ends when it
+closes, when it runs straight into the next one, in the cycle of the
+restart pulse from ``nb_ttc``, or when ``CTRL.ENABLE`` falls. A commit
+still pending at the end aborts. Both pipeline stages are cleared in that
+cycle, so no later row reaches the bus. The row already on the bus is
+harmless because it writes the inactive bank. The pointer, the epoch and
+the model valid bit change only in the cycle after the last row, never on
 an abort.
 
 Spy and monitors
@@ -143,8 +162,8 @@ Store                                  Size            Implementation
 =====================================  ==============  ========================
 shadow tree rows                       256 x 512       16 ``fakeram7_256x32``
 shadow tail rows                       5 x 512         flops
-active model                           NumTrees x      flops in ``nb_tree``,
-                                       1023 + tail     ``nb_acc``, ``nb_dec``
+active model                           2 x (NumTrees   flops in ``nb_tree``,
+                                       x 1023 + tail)  ``nb_acc``, ``nb_dec``
 alignment buffers                      4 per link      flops
 sine table                             256 x 16        flops, 8 read ports
 output delay line                      64 decisions    flops

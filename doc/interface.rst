@@ -465,8 +465,11 @@ hold:
 * no resync restart is scheduled,
 * no playback runs,
 * at least ``L - 2`` cycles have passed since ``EPOCH`` last changed (or
-  since reset), so no
-  event read with the inactive bank is still in flight,
+  since reset), so no event read with the inactive bank is still in
+  flight. The first cycle that qualifies is ``L - 2`` cycles after the
+  first cycle that shows the new ``EPOCH`` (or the first cycle after
+  reset),
+* ``CTRL.ENABLE`` is set,
 * the cycles left in the window, counting the current one, are at least
   the copy length, which is the number of rows plus 2.
 
@@ -480,6 +483,12 @@ on are evaluated by the new bank and carry the new epoch.
 The attempt aborts when the quiet window ends while the commit is pending
 and its last row has not been written. The window ends when it closes,
 when a resync restart takes effect, and when ``CTRL.ENABLE`` is cleared.
+Its last cycle is then the last cycle of its last slot, the cycle before
+the first slot of the new numbering, or the access cycle of the APB write
+that clears ``CTRL.ENABLE``. An attempt aborts when the commit is pending
+in that last cycle and the last row was not written in it or before it. A
+commit made pending only after the last cycle, or whose last row was
+written in it, does not abort.
 On an abort any copy stops at once, ``COMMIT_ABORT`` is set,
 ``ABORT_COUNT`` increments (saturating) and the commit stays pending. The
 next window copies again from row 0. A window too short for the copy
@@ -736,7 +745,9 @@ APB write to ``MODEL_DATA`` while commit pending     refused with ``pslverr``
 Window closes with the commit pending                abort, retry in the next window
 Resync restart while a copy runs                     abort, retry in the next window; events
                                                      use the active bank, unerrored
+Window ends right after the last row is written      the commit completes, no abort
 ``CTRL.ENABLE`` cleared while a copy runs            abort, the commit stays pending
+Commit requested while the last row is written       the request changes nothing
 Playback started while a copy runs                   the copy goes on; replayed events read
                                                      after it completes use the new bank
 Traffic in the window while the copy runs            evaluated by the active bank, unerrored

@@ -35,9 +35,12 @@ Bench                  What it checks
                        restart, an ambiguous crossing ID across a restart, a wrong ID
                        matching a waiting slot, faults on every link, the quiet window,
                        reset in traffic and at each of the 4 phases, playback hook
-``unit/mdl``           commit start conditions, a request in the last cycle before a
-                       window, aborts and retries, exact and short windows, refusals,
-                       261 rows in order within 300 cycles, epoch wrap, reset in a copy
+``unit/mdl``,          commit start conditions, a request in the last cycle before a
+``unit/mdl4``          window, the last eligible start cycle and the one after it,
+                       aborts and retries, a window closing on the last row, back-to-back
+                       commits and the epoch hold, a disable, a restart and a reset in
+                       mid-copy, refusals, 261 rows in order within 300 cycles, epoch
+                       and bank wrap, at 128 and 4 trees
 ``unit/csr``           every register's reset value and access type, causes and the
                        interrupt, refusals, MODEL_DATA, an access in the first cycle
                        after reset

@@ -46,8 +46,8 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
 The core checks are bound into ``nb_core`` and count from the cycle in
 which ``nb_lnk`` reads an event (``evt_read``). The decision before the
 output delay leaves ``L - 2`` cycles after the read, 20 cycles in the
-object build and 13 in the tower build. An event is model-valid when a
-model has been committed and no copy runs in the cycle of its read.
+object build and 13 in the tower build. An event carries the bank, epoch
+and model valid bit of the cycle before its read.
 
 Properties
 ----------
@@ -61,11 +61,12 @@ nb_core latency            The early decision is valid exactly when an event was
 nb_core order              Each decision carries the crossing of the slot in which its
                            event was read. With the fixed latency, decisions leave in read
                            order.
-nb_core epoch              The tag takes the epoch current at the read and has the model
-                           cause when the event is not model-valid. The decision carries
-                           that epoch and is errored when not model-valid. No model row is
-                           written and the epoch does not change from the read of a
-                           model-valid event to its decision.
+nb_core epoch              The tag takes the bank and epoch of the cycle before the read,
+                           with the bank equal to epoch bit 0, and has the model cause
+                           exactly when no model was valid then (live events). The
+                           decision carries that epoch and is errored when not
+                           model-valid. No model row is written into a bank that an event
+                           between its read and its decision carries.
 nb_ttc slots               While running, the phase steps by one every cycle and the
                            crossing holds within a slot, steps by one per slot and wraps
                            at ``ORBIT_LEN``, and a restart gives crossing 0 in phase 0.
