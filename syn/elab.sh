@@ -13,6 +13,7 @@ log=$out/elab_$build.log
 
 yosys -l "$log" -q -p "
   read_liberty -lib $platform/lib/NLDM/fakeram7_256x32.lib $platform/lib/NLDM/fakeram7_256x256.lib
+  read_liberty -lib $platform/lib/NLDM/fakeregfile_64x64.lib
   read_liberty -lib $platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   read_slang -D SYNTHESIS -I rtl -f rtl/nb_$build.f --top $top
   hierarchy -check -top $top
