@@ -38,17 +38,21 @@ module nb_acc
   `NB_ASSERT_INIT(phase_sum_fits, NumEngines * (2 * LeafOffset - 1) < (1 << PhaseSumWidth))
   `NB_ASSERT_INIT(acc_fits, (1 << (ScoreWidth - 1)) + TotalOffset <= (1 << (AccWidth - 1)))
 
-  // bias bank
+  // bias banks
   // Each bias is stored less the offset that the four phase sums add, so the phase-0
-  // accumulate needs no extra operand. No reset: the bank is written by the model bus, and
-  // events before the first commit carry the model cause.
-  acc_t base_q[NumScored];
+  // accumulate needs no extra operand. No reset: the banks are written by the model bus,
+  // and events before the first commit carry the model cause.
+  acc_t base_q[NumBanks][NumScored];
 
-  always_ff @(posedge clk_i) begin
-    if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowBias))) begin
-      for (int c = 0; c < NumScored; c++) begin
-        base_q[c] <= acc_t'(signed'(model_wr_i.data[ScoreWidth*c+:ScoreWidth]))
-            - acc_t'(TotalOffset);
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bias_bank
+    always_ff @(posedge clk_i) begin
+      if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowBias))) begin
+        if (model_wr_i.bank == bank_t'(b)) begin
+          for (int c = 0; c < NumScored; c++) begin
+            base_q[b][c] <= acc_t'(signed'(model_wr_i.data[ScoreWidth*c+:ScoreWidth]))
+                - acc_t'(TotalOffset);
+          end
+        end
       end
     end
   end
@@ -126,14 +130,15 @@ module nb_acc
     end
   end
 
-  // accumulate stage
-  acc_t acc_q[NumScored];
-  acc_t acc_d[NumScored];
+  // accumulate stage, with the bias of the event's bank
+  acc_t   acc_q    [NumScored];
+  acc_t   acc_d    [NumScored];
   score_t saturated[NumScored];
 
   always_comb begin
     for (int c = 0; c < NumScored; c++) begin
-      acc_d[c] = (sum_first_q ? base_q[c] : acc_q[c]) + acc_t'(sum_q[c]) + acc_t'(carry_q[c]);
+      acc_d[c] = (sum_first_q ? base_q[sum_tag_q.bank][c] : acc_q[c]) + acc_t'(sum_q[c])
+          + acc_t'(carry_q[c]);
       if ($signed(acc_d[c]) > AccWidth'(ScoreMax)) begin
         saturated[c] = score_t'(ScoreMax);
       end else if ($signed(acc_d[c]) < AccWidth'(ScoreMin)) begin
@@ -191,6 +196,17 @@ module nb_acc
   `NB_ASSERT(phase_continues, leaf_valid_i && (leaf_phase_i != LastPhase) |=> leaf_valid_i)
   `NB_ASSERT(leaf_known, leaf_valid_i |-> !$isunknown({leaf_phase_i, leaf_i, leaf_tag_i}))
   `NB_ASSERT(model_wr_known, model_wr_i.valid |-> !$isunknown(model_wr_i))
+
+  // bank and epoch travel together, and the bus never writes the bank of an event here
+  `NB_ASSERT(leaf_bank_epoch, leaf_valid_i |-> (leaf_tag_i.bank == leaf_tag_i.epoch[0]))
+  `NB_ASSERT(sum_bank_epoch, sum_valid_q |-> (sum_tag_q.bank == sum_tag_q.epoch[0]))
+  `NB_ASSERT(score_bank_epoch, score_valid_o |-> (score_tag_o.bank == score_tag_o.epoch[0]))
+  `NB_ASSERT(leaf_bank_not_written,
+             model_wr_i.valid && leaf_valid_i |-> (model_wr_i.bank != leaf_tag_i.bank))
+  `NB_ASSERT(sum_bank_not_written,
+             model_wr_i.valid && sum_valid_q |-> (model_wr_i.bank != sum_tag_q.bank))
+  `NB_ASSERT(score_bank_not_written,
+             model_wr_i.valid && score_valid_o |-> (model_wr_i.bank != score_tag_o.bank))
   `NB_ASSERT_KNOWN(score_valid_known, score_valid_o)
   `NB_ASSERT(score_known, score_valid_o |-> !$isunknown({score_o, score_tag_o}))
   `NB_COVER(score_saturates_high, score_valid_o && (score_o[0] == score_t'(ScoreMax)))

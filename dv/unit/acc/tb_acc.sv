@@ -60,8 +60,8 @@ module tb_acc;
   longint  cycle;
   int      checks;
   int      errors;
-  int      bias      [NumClasses];
-  expect_t expected  [         $];
+  int      bias      [NumBanks] [NumClasses];
+  expect_t expected  [       $];
   string   test_name;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -78,7 +78,7 @@ module tb_acc;
                                                 output longint exact[NumClasses]);
     score_vec_t result;
     for (int c = 0; c < NumClasses; c++) begin
-      exact[c] = bias[c];
+      exact[c] = bias[ev.tag.bank][c];
     end
     for (int t = 0; t < NumTrees; t++) begin
       int c;
@@ -126,30 +126,45 @@ module tb_acc;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // bias row on the model bus, one cycle
-  task automatic write_bias(input int values[NumClasses]);
+  function automatic row_data_t bias_row(input int values[NumClasses]);
     row_data_t row;
     row = '0;
     for (int c = 0; c < NumClasses; c++) begin
       row[ScoreWidth*c+:ScoreWidth] = score_t'(values[c]);
-      bias[c] = values[c];
     end
-    model_wr = '{valid: 1'b1, row: row_addr_t'(RowBias), data: row};
+    return row;
+  endfunction
+
+  // bias row of one bank on the model bus, then rows and an idle bus that must not disturb it
+  task automatic write_bias(input bank_t bank, input int values[NumClasses]);
+    row_data_t row;
+    row = bias_row(values);
+    bias[bank] = values;
+    model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowBias), data: row};
     @(negedge clk);
-    // unrelated rows and an idle bus must not disturb the biases
-    model_wr = '{valid: 1'b0, row: row_addr_t'(RowBias), data: ~row};
+    model_wr = '{valid: 1'b0, bank: ~bank, row: row_addr_t'(RowBias), data: ~row};
     @(negedge clk);
-    model_wr = '{valid: 1'b1, row: row_addr_t'(RowCutBase), data: ~row};
+    model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowCutBase), data: ~row};
     @(negedge clk);
-    model_wr = '{valid: 1'b1, row: row_addr_t'(RowBias - 1), data: ~row};
+    model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowBias - 1), data: ~row};
     @(negedge clk);
     model_wr = '0;
   endtask
 
-  function automatic tag_t random_tag();
+  // both banks, the second with other values
+  task automatic write_banks(input int values[NumBanks][NumClasses]);
+    for (int b = 0; b < NumBanks; b++) begin
+      write_bias(bank_t'(b), values[b]);
+    end
+  endtask
+
+  // the bank is bit 0 of the epoch
+  function automatic tag_t random_tag(bank_t bank);
     tag_t tag;
     tag = tag_t'({$urandom(), $urandom()});
     tag.valid = 1'b1;
+    tag.bank = bank;
+    tag.epoch[0] = bank;
     return tag;
   endfunction
 
@@ -216,9 +231,10 @@ module tb_acc;
 
   // directed sums: all trees of one class at one leaf value, bias set for a target sum
   task automatic directed_case(input int cls, input int leaf_value, input int last_leaf,
-                               input longint target, input string name);
+                               input longint target, input bank_t bank, input string name);
     event_t ev;
     int values[NumClasses];
+    int decoy[NumClasses];
     longint sum;
     sum = 0;
     for (int t = 0; t < NumTrees; t++) begin
@@ -232,8 +248,11 @@ module tb_acc;
     if (target - sum > ScoreMax || target - sum < ScoreMin) begin
       fail($sformatf("%s: bias %0d out of range", name, target - sum));
     end
-    write_bias(values);
-    ev.tag = random_tag();
+    // the other bank holds the complement, so a wrong bank select cannot pass
+    foreach (decoy[c]) decoy[c] = -values[c] - 1;
+    write_bias(~bank, decoy);
+    write_bias(bank, values);
+    ev.tag = random_tag(bank);
     send_event(ev, name);
     idle(3);
     if (nbm_sat_score(
@@ -245,9 +264,10 @@ module tb_acc;
 
   // phase 0 at +2047 and phase 1 at -2048 with a large bias
   task automatic mixed_case(input int cls, input int first, input int second, input int bias_value,
-                            input string name);
+                            input bank_t bank, input string name);
     event_t ev;
     int values[NumClasses];
+    int decoy[NumClasses];
     for (int t = 0; t < NumTrees; t++) begin
       ev.leaf_tag_class[t] = cls;
       ev.leaf_value[t] = (t < NumEngines) ? first : (t < 2 * NumEngines) ? second : 0;
@@ -255,8 +275,10 @@ module tb_acc;
     for (int c = 0; c < NumClasses; c++) begin
       values[c] = (c == cls) ? bias_value : -7;
     end
-    write_bias(values);
-    ev.tag = random_tag();
+    foreach (decoy[c]) decoy[c] = -values[c] - 1;
+    write_bias(~bank, decoy);
+    write_bias(bank, values);
+    ev.tag = random_tag(bank);
     send_event(ev, name);
     idle(3);
   endtask
@@ -264,52 +286,85 @@ module tb_acc;
   task automatic run_directed();
     int classes;
     classes = (Build == BuildTower) ? 1 : NumClasses;
-    for (int c = 0; c < classes; c++) begin
-      directed_case(c, 2047, 2047, ScoreMax, $sformatf("class %0d exactly max", c));
-      directed_case(c, 2047, 2047, ScoreMax + 1, $sformatf("class %0d one above max", c));
-      directed_case(c, -2048, -2047, ScoreMin, $sformatf("class %0d exactly min", c));
-      directed_case(c, -2048, -2048, ScoreMin - 1, $sformatf("class %0d one below min", c));
-      directed_case(c, 2047, 2047, ScoreMax - 1, $sformatf("class %0d one below max", c));
-      directed_case(c, -2047, -2047, ScoreMin + 1, $sformatf("class %0d one above min", c));
-      directed_case(c, 2047, 2047, longint'(NumTrees) * 2047 + ScoreMax, $sformatf(
-                    "class %0d largest sum", c));
-      directed_case(c, -2048, -2048, -longint'(NumTrees) * 2048 + ScoreMin, $sformatf(
-                    "class %0d smallest sum", c));
-      mixed_case(c, 2047, -2048, 100000, $sformatf("class %0d review case", c));
-      mixed_case(c, -2048, 2047, -100000, $sformatf("class %0d review case negated", c));
-    end
-    // leaves alone beyond the range, bias zero, split across classes
-    begin
-      event_t ev;
-      int zero[NumClasses];
-      zero = '{default: 0};
-      write_bias(zero);
-      for (int t = 0; t < NumTrees; t++) begin
-        ev.leaf_tag_class[t] = t % 2;
-        ev.leaf_value[t] = (t % 2 == 0) ? 2047 : -2048;
+    // every case in both banks
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_t bank;
+      bank = bank_t'(b);
+      for (int c = 0; c < classes; c++) begin
+        directed_case(c, 2047, 2047, ScoreMax, bank, $sformatf(
+                      "bank %0d class %0d exactly max", b, c));
+        directed_case(c, 2047, 2047, ScoreMax + 1, bank, $sformatf(
+                      "bank %0d class %0d one above max", b, c));
+        directed_case(c, -2048, -2047, ScoreMin, bank, $sformatf(
+                      "bank %0d class %0d exactly min", b, c));
+        directed_case(c, -2048, -2048, ScoreMin - 1, bank, $sformatf(
+                      "bank %0d class %0d one below min", b, c));
+        directed_case(c, 2047, 2047, ScoreMax - 1, bank, $sformatf(
+                      "bank %0d class %0d one below max", b, c));
+        directed_case(c, -2047, -2047, ScoreMin + 1, bank, $sformatf(
+                      "bank %0d class %0d one above min", b, c));
+        directed_case(c, 2047, 2047, longint'(NumTrees) * 2047 + ScoreMax, bank, $sformatf(
+                      "bank %0d class %0d largest sum", b, c));
+        directed_case(c, -2048, -2048, -longint'(NumTrees) * 2048 + ScoreMin, bank, $sformatf(
+                      "bank %0d class %0d smallest sum", b, c));
+        mixed_case(c, 2047, -2048, 100000, bank, $sformatf("bank %0d class %0d review case", b, c));
+        mixed_case(c, -2048, 2047, -100000, bank, $sformatf(
+                   "bank %0d class %0d review case negated", b, c));
       end
-      ev.tag = random_tag();
-      send_event(ev, "leaves alone saturate");
-      idle(3);
+      // leaves alone beyond the range, bias zero, split across classes
+      begin
+        event_t ev;
+        int zero[NumClasses];
+        int decoy[NumClasses];
+        zero  = '{default: 0};
+        decoy = '{default: -1};
+        write_bias(~bank, decoy);
+        write_bias(bank, zero);
+        for (int t = 0; t < NumTrees; t++) begin
+          ev.leaf_tag_class[t] = t % 2;
+          ev.leaf_value[t] = (t % 2 == 0) ? 2047 : -2048;
+        end
+        ev.tag = random_tag(bank);
+        send_event(ev, $sformatf("bank %0d leaves alone saturate", b));
+        idle(3);
+      end
     end
   endtask
 
+  function automatic event_t random_event(bank_t bank);
+    event_t ev;
+    int mode;
+    mode = $urandom_range(0, 5);
+    for (int t = 0; t < NumTrees; t++) begin
+      ev.leaf_value[t] = random_leaf((mode > 3) ? 0 : mode);
+      ev.leaf_tag_class[t] = (mode == 5) ? 0 : $urandom_range(0, NumClasses - 1);
+    end
+    ev.tag = random_tag(bank);
+    return ev;
+  endfunction
+
+  // random biases, different in every class between the banks
+  task automatic random_banks();
+    int values[NumBanks][NumClasses];
+    foreach (values[b, c]) values[b][c] = random_bias();
+    foreach (values[0][c]) begin
+      if (values[1][c] == values[0][c]) values[1][c] = -values[0][c] - 1;
+    end
+    write_banks(values);
+  endtask
+
+  // runs of events in one bank, the bank changing now and then
   task automatic run_random(int events);
+    bank_t bank;
+    bank = bank_t'($urandom());
     for (int n = 0; n < events; n++) begin
       event_t ev;
-      int mode;
       if (n % 250 == 0) begin
-        int values[NumClasses];
         idle(3);
-        foreach (values[c]) values[c] = random_bias();
-        write_bias(values);
+        random_banks();
       end
-      mode = $urandom_range(0, 5);
-      for (int t = 0; t < NumTrees; t++) begin
-        ev.leaf_value[t] = random_leaf((mode > 3) ? 0 : mode);
-        ev.leaf_tag_class[t] = (mode == 5) ? 0 : $urandom_range(0, NumClasses - 1);
-      end
-      ev.tag = random_tag();
+      if ($urandom_range(0, 7) == 0) bank = ~bank;
+      ev = random_event(bank);
       send_event(ev, $sformatf("random event %0d", n));
       // mostly back to back, sometimes a short gap
       if ($urandom_range(0, 7) == 0) idle($urandom_range(1, 3));
@@ -317,18 +372,98 @@ module tb_acc;
     idle(4);
   endtask
 
+  // events of both banks back to back, alternating and at random
+  task automatic run_banks();
+    for (int round = 0; round < 8; round++) begin
+      random_banks();
+      for (int n = 0; n < 40; n++) begin
+        event_t ev;
+        ev = random_event(bank_t'(n % 2));
+        send_event(ev, $sformatf("round %0d alternating event %0d", round, n));
+      end
+      for (int n = 0; n < 80; n++) begin
+        event_t ev;
+        ev = random_event(bank_t'($urandom()));
+        send_event(ev, $sformatf("round %0d random bank event %0d", round, n));
+        if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 3));
+      end
+      idle(4);
+    end
+  endtask
+
+  // The bus writes the inactive bank, bias row among other rows, while events of the active
+  // bank run back to back. Their scores must keep the active bias. Then the banks swap.
+  task automatic run_bank_write();
+    bank_t active;
+    int changed;
+    active  = 1'b0;
+    changed = 0;
+    random_banks();
+    for (int round = 0; round < 12; round++) begin
+      fork
+        begin
+          for (int n = 0; n < 30; n++) begin
+            event_t ev;
+            ev = random_event(active);
+            send_event(ev, $sformatf("round %0d bank %0d event %0d", round, active, n));
+            if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 2));
+          end
+        end
+        begin
+          // the last event of this bank leaves first
+          repeat ($urandom_range(Latency, Latency + 4)) @(negedge clk);
+          for (int w = 0; w < 90; w++) begin
+            int values[NumClasses];
+            row_addr_t row;
+            foreach (values[c]) values[c] = random_bias();
+            case ($urandom_range(
+                0, 3
+            ))
+              0: row = row_addr_t'(RowBias);
+              1: row = row_addr_t'($urandom_range(0, 2 * NumTrees - 1));
+              2: row = row_addr_t'($urandom_range(RowCutBase, RowLast));
+              default: row = row_addr_t'(RowBias);
+            endcase
+            model_wr = '{
+                valid: 1'($urandom_range(0, 3) != 0),
+                bank: ~active,
+                row: row,
+                data: bias_row(values)
+            };
+            if (model_wr.valid && (row == row_addr_t'(RowBias))) begin
+              foreach (values[c]) begin
+                if (values[c] != bias[~active][c]) changed++;
+              end
+              bias[~active] = values;
+            end
+            @(negedge clk);
+          end
+          model_wr = '0;
+        end
+      join
+      active = ~active;
+    end
+    idle(4);
+    if (changed == 0) fail("no bias changed under traffic");
+    $display("%0d bias values changed under traffic", changed);
+  endtask
+
   // reset in mid-event, then leaves and a model write in the first cycle after it
+  // The banks keep their rows through the reset. The first event after it reads one bank
+  // while the bus writes the other.
   task automatic run_reset();
     int values[NumClasses];
     longint reset_cycle;
+    bank_t active;
     run_random(40);
     for (int round = 0; round < 6; round++) begin
       event_t ev;
+      active = bank_t'(round % 2);
       for (int t = 0; t < NumTrees; t++) begin
         ev.leaf_value[t] = random_leaf(0);
         ev.leaf_tag_class[t] = $urandom_range(0, NumClasses - 1);
       end
-      ev.tag = random_tag();
+      ev.tag = random_tag(active);
       fork
         begin
           send_event(ev, "cut by reset");
@@ -346,19 +481,19 @@ module tb_acc;
       repeat (3) @(negedge clk);
       if (score_valid !== 1'b0) fail("score_valid during reset");
       rst_n = 1'b1;
-      foreach (values[c]) begin
-        values[c] = random_bias();
-        bias[c]   = values[c];
-      end
+      foreach (values[c]) values[c] = random_bias();
       for (int t = 0; t < NumTrees; t++) begin
         ev.leaf_value[t] = random_leaf(0);
         ev.leaf_tag_class[t] = $urandom_range(0, NumClasses - 1);
       end
-      ev.tag = random_tag();
+      ev.tag = random_tag(active);
       fork
-        write_bias(values);
+        write_bias(~active, values);
         send_event(ev, "first after reset");
       join
+      idle(2);
+      ev = random_event(~active);
+      send_event(ev, "first of the written bank");
       run_random(20);
     end
   endtask
@@ -374,7 +509,7 @@ module tb_acc;
     leaf_class = '0;
     leaf_tag = '0;
     model_wr = '0;
-    bias = '{default: 0};
+    bias = '{default: '{default: 0}};
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     process::self().srandom(32'h5eed_acc0 + BuildSel);
     nbm_init(BuildSel, NumTrees);
@@ -384,6 +519,8 @@ module tb_acc;
       "directed": run_directed();
       "random": run_random(3000);
       "reset": run_reset();
+      "banks": run_banks();
+      "bank_write": run_bank_write();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(4);
