@@ -1,8 +1,7 @@
 module nb_dec_delay_fv
   import nb_pkg::*;
 #(
-    parameter int unsigned Width = 5,
-    parameter int unsigned BankWidth = 4
+    parameter int unsigned Width = 5
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -12,20 +11,39 @@ module nb_dec_delay_fv
     input logic                     arm_i
 );
 
+  // the early register of nb_dec
+  logic             held_valid_q;
+  logic [Width-1:0] held_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      held_data_q <= data_i;
+    end
+  end
+
   logic             valid;
   logic [Width-1:0] data;
 
   nb_dec_delay #(
-      .Width    (Width),
-      .BankWidth(BankWidth)
+      .Width(Width)
   ) u_delay (
       .clk_i,
       .rst_ni,
       .valid_i,
       .data_i,
+      .held_valid_i(held_valid_q),
+      .held_data_i (held_data_q),
       .distance_i,
-      .valid_o(valid),
-      .data_o (data)
+      .valid_o     (valid),
+      .data_o      (data)
   );
 
   // reset first, then OUT_DELAY stays put while records are in the line
@@ -45,9 +63,21 @@ module nb_dec_delay_fv
     end
   end
 
-  // one record is watched from an arbitrary cycle until it leaves
+  // cycles since reset, saturating
   localparam int unsigned AgeWidth = OutDelayWidth + 1;
+  localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(OutDelayDepth);
 
+  logic [AgeWidth-1:0] fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (fresh_q != AgeMax) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  // one record is watched from an arbitrary cycle until it leaves
   logic                armed_q;
   logic [AgeWidth-1:0] age_q;
   logic                watch_valid_q;
@@ -72,12 +102,12 @@ module nb_dec_delay_fv
     end
   end
 
-  // entry of the watched record, and its bits across the banks
+  // entry of the watched record in the macro
   logic [OutDelayWidth-1:0] watch_index;
-  logic [        Width-1:0] watch_entry;
+  logic [             63:0] watch_entry;
 
   assign watch_index = u_delay.write_index_q - age_q[OutDelayWidth-1:0];
-  assign watch_entry = {u_delay.g_bank[1].entry_q[watch_index], u_delay.g_bank[0].entry_q[watch_index]};
+  assign watch_entry = u_delay.g_ram[0].u_ram.u_macro.mem_q[watch_index];
 
   always_comb begin
     if (rst_ni) begin
@@ -93,11 +123,27 @@ module nb_dec_delay_fv
           delay_data : assert (data == watch_data_q);
         end
       end
+      if ((distance_i != '0) && (fresh_q < AgeWidth'(distance_i))) begin
+        nothing_from_before_reset : assert (!valid);
+      end
 
-      // induction helper, the watched record sits in its entry until it is read
-      if (armed_q && (age_q <= AgeWidth'(distance_i))) begin
-        helper_entry_valid : assert (u_delay.valid_q[watch_index] == watch_valid_q);
-        helper_entry_data : assert (watch_entry == watch_data_q);
+      // induction helpers: pointer against the cycle count, the watched record in its entry
+      helper_fresh : assert (fresh_q <= AgeMax);
+      if (fresh_q != AgeMax) begin
+        helper_pointer :
+        assert (!u_delay.wrapped_q && (u_delay.write_index_q == fresh_q[OutDelayWidth-1:0]));
+      end else begin
+        helper_wrapped : assert (u_delay.wrapped_q);
+      end
+      if (fresh_q != '0) begin
+        helper_read : assert (u_delay.read_q == (distance_i > OutDelayWidth'(1)));
+      end
+      if (armed_q && (age_q <= AgeWidth'(distance_i) + 1'b1)) begin
+        helper_age : assert (fresh_q >= age_q);
+      end
+      if (armed_q && (age_q <= AgeWidth'(distance_i)) && (distance_i > OutDelayWidth'(1))) begin
+        helper_entry_valid : assert (watch_entry[Width] == watch_valid_q);
+        helper_entry_data : assert (watch_entry[Width-1:0] == watch_data_q);
       end
     end
   end

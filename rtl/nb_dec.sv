@@ -41,16 +41,20 @@ module nb_dec
 
   `NB_ASSERT_INIT(cut_rows_fit, RowCutBase + NumCutRows - 1 == RowLast)
 
-  // cut bank
-  // No reset: the bank is written by the model bus, and events before the first commit
+  // cut banks
+  // No reset: the banks are written by the model bus, and events before the first commit
   // carry the model cause.
-  score_t cut_a_q  [NumAlgos];
-  class_t class_a_q[NumAlgos];
-  score_t cut_b_q  [NumAlgos];
-  class_t class_b_q[NumAlgos];
-  logic   use_b_q  [NumAlgos];
+  score_t cut_a_q  [NumBanks][NumAlgos];
+  class_t class_a_q[NumBanks][NumAlgos];
+  score_t cut_b_q  [NumBanks][NumAlgos];
+  class_t class_b_q[NumBanks][NumAlgos];
+  logic   use_b_q  [NumBanks][NumAlgos];
 
   for (genvar r = 0; r < NumCutRows; r++) begin : g_cut_row
+    logic row_write;
+
+    assign row_write = model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowCutBase + r));
+
     for (genvar s = 0; s < CutsPerRow; s++) begin : g_cut_slot
       localparam int unsigned Algo = CutsPerRow * r + s;
 
@@ -58,13 +62,15 @@ module nb_dec
 
       assign slot = cut_def_t'(model_wr_i.data[CutSlotWidth*s+:CutSlotWidth]);
 
-      always_ff @(posedge clk_i) begin
-        if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowCutBase + r))) begin
-          cut_a_q[Algo]   <= slot.cut_a;
-          class_a_q[Algo] <= slot.class_a;
-          cut_b_q[Algo]   <= slot.cut_b;
-          class_b_q[Algo] <= slot.class_b;
-          use_b_q[Algo]   <= slot.use_b;
+      for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+        always_ff @(posedge clk_i) begin
+          if (row_write && (model_wr_i.bank == bank_t'(b))) begin
+            cut_a_q[b][Algo]   <= slot.cut_a;
+            class_a_q[b][Algo] <= slot.class_a;
+            cut_b_q[b][Algo]   <= slot.cut_b;
+            class_b_q[b][Algo] <= slot.class_b;
+            use_b_q[b][Algo]   <= slot.use_b;
+          end
         end
       end
 
@@ -76,13 +82,19 @@ module nb_dec
     end
   end
 
-  // cut compares
+  // cut compares, with the cuts of the event's bank
+  bank_t     bank;
+  algo_vec_t cut_a_met;
+  algo_vec_t cut_b_met;
   algo_vec_t raw;
+
+  assign bank = score_tag_i.bank;
 
   always_comb begin
     for (int a = 0; a < NumAlgos; a++) begin
-      raw[a] = ($signed(score_i[class_a_q[a]]) >= $signed(cut_a_q[a])) &&
-          (!use_b_q[a] || ($signed(score_i[class_b_q[a]]) >= $signed(cut_b_q[a])));
+      cut_a_met[a] = $signed(score_i[class_a_q[bank][a]]) >= $signed(cut_a_q[bank][a]);
+      cut_b_met[a] = $signed(score_i[class_b_q[bank][a]]) >= $signed(cut_b_q[bank][a]);
+      raw[a]    = cut_a_met[a] && (!use_b_q[bank][a] || cut_b_met[a]);
     end
   end
 
@@ -185,23 +197,9 @@ module nb_dec
     early_d.score    = cut_score_q;
   end
 
-  // output delay line, written with the record before its register
-  logic                   delay_valid;
-  logic [RecordWidth-1:0] delay_record;
-
-  nb_dec_delay #(
-      .Width(RecordWidth)
-  ) u_delay (
-      .clk_i,
-      .rst_ni,
-      .valid_i   (early_d.valid),
-      .data_i    (early_d[RecordWidth-1:0]),
-      .distance_i(out_delay_i),
-      .valid_o   (delay_valid),
-      .data_o    (delay_record)
-  );
-
-  // output registers
+  // early registers and the output delay line
+  logic                        delay_valid;
+  logic      [RecordWidth-1:0] delay_record;
   logic                        early_valid_q;
   logic      [RecordWidth-1:0] early_record_q;
   algo_vec_t                   due_q;
@@ -233,6 +231,21 @@ module nb_dec
     end
   end
 
+  // the line takes the early register as its record at distance 1
+  nb_dec_delay #(
+      .Width(RecordWidth)
+  ) u_delay (
+      .clk_i,
+      .rst_ni,
+      .valid_i     (early_d.valid),
+      .data_i      (early_d[RecordWidth-1:0]),
+      .held_valid_i(early_valid_q),
+      .held_data_i (early_record_q),
+      .distance_i  (out_delay_i),
+      .valid_o     (delay_valid),
+      .data_o      (delay_record)
+  );
+
   assign early_o = decision_t'({early_valid_q, early_record_q});
   assign due_o   = due_q;
   assign raw_o   = raw_out_q;
@@ -252,6 +265,11 @@ module nb_dec
   `NB_ASSERT(playback_due_present, score_valid_i && score_tag_i.playback |-> pb_due_valid_i)
   `NB_ASSERT(playback_due_only_replayed, pb_due_valid_i |-> score_valid_i && score_tag_i.playback)
   `NB_ASSERT(model_wr_known, model_wr_i.valid |-> !$isunknown(model_wr_i))
+  `NB_ASSERT(score_bank_epoch, score_valid_i |-> (score_tag_i.bank == score_tag_i.epoch[0]))
+  `NB_ASSERT(score_bank_not_written,
+             model_wr_i.valid && score_valid_i |-> (model_wr_i.bank != score_tag_i.bank))
+  `NB_ASSERT(cut_bank_not_written,
+             model_wr_i.valid && cut_valid_q |-> (model_wr_i.bank != bank_t'(cut_epoch_q[0])))
   `NB_ASSERT_KNOWN(registers_known, {prescale_i, prescale_clear_i, counter_clear_i, mask_i, veto_i,
                                      default_word_i, default_accept_i, out_delay_i})
   `NB_ASSERT_KNOWN(early_valid_known, early_o.valid)

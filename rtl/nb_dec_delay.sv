@@ -3,23 +3,28 @@
 module nb_dec_delay
   import nb_pkg::*;
 #(
-    parameter int unsigned Width = 127,
-    parameter int unsigned BankWidth = 64
+    parameter int unsigned Width = 127
 ) (
     input  logic                     clk_i,
     // assertions sample the reset in their disable condition, the flops use it asynchronously
     // verilator lint_off SYNCASYNCNET
     input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
+    // record of this cycle
     input  logic                     valid_i,
     input  logic [        Width-1:0] data_i,
+    // the same record one cycle later, from the register of the caller
+    input  logic                     held_valid_i,
+    input  logic [        Width-1:0] held_data_i,
     input  logic [OutDelayWidth-1:0] distance_i,
     output logic                     valid_o,
     output logic [        Width-1:0] data_o
 );
 
   localparam int unsigned Depth = OutDelayDepth;
-  localparam int unsigned NumBanks = (Width + BankWidth - 1) / BankWidth;
+  localparam int unsigned RamWidth = 64;
+  localparam int unsigned NumRams = (Width + 1 + RamWidth - 1) / RamWidth;
+  localparam int unsigned LineWidth = NumRams * RamWidth;
 
   typedef logic [OutDelayWidth-1:0] index_t;
 
@@ -27,60 +32,94 @@ module nb_dec_delay
 
   // write pointer, one entry per cycle
   index_t write_index_q;
-  index_t read_index;
+  logic   wrapped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_index_q <= '0;
+      wrapped_q     <= 1'b0;
     end else begin
       write_index_q <= write_index_q + 1'b1;
+      if (write_index_q == '1) begin
+        wrapped_q <= 1'b1;
+      end
     end
   end
 
-  assign read_index = write_index_q - distance_i;
+  // read address one cycle ahead
+  // The macro registers the read address, so the entry due in the next cycle is addressed
+  // now. At distance 1 that entry is the one being written, which the macro cannot return,
+  // so that distance takes the held record and the macro is not read.
+  logic   read_enable;
+  index_t read_index;
+  logic   read_q;
 
-  // valid bits, reset so that entries not yet written read as empty
-  logic [Depth-1:0] valid_q;
+  assign read_enable = (distance_i > index_t'(1));
+  assign read_index  = write_index_q - distance_i + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      read_q <= 1'b0;
     end else begin
-      valid_q[write_index_q] <= valid_i;
+      read_q <= read_enable;
     end
   end
 
-  // data banks
-  // The record is kept in banks of at most 64 x 64 bits because the flow maps no larger
-  // array to flops. The data needs no reset, since an entry is read only with its valid bit.
-  logic [Width-1:0] read_data;
+  // entries written since reset
+  // The macros keep their contents through a reset. An entry counts only once the pointer
+  // has passed it since reset, so no record from before the reset leaves after it.
+  logic filled;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    localparam int unsigned Lsb = BankWidth * b;
-    localparam int unsigned Size = (Width - Lsb < BankWidth) ? Width - Lsb : BankWidth;
+  assign filled = wrapped_q || (write_index_q >= distance_i);
 
-    logic [Size-1:0] entry_q[Depth];
+  // line macros, valid bit on top of the record
+  logic [LineWidth-1:0] write_line;
+  logic [LineWidth-1:0] read_line;
 
-    always_ff @(posedge clk_i) begin
-      entry_q[write_index_q] <= data_i[Lsb+:Size];
-    end
+  assign write_line = LineWidth'({valid_i, data_i});
 
-    assign read_data[Lsb+:Size] = entry_q[read_index];
+  for (genvar m = 0; m < NumRams; m++) begin : g_ram
+    nb_ram_2p #(
+        .Width(RamWidth),
+        .Depth(Depth)
+    ) u_ram (
+        .clk_i,
+        .we_i   (1'b1),
+        .waddr_i(write_index_q),
+        .wdata_i(write_line[RamWidth*m+:RamWidth]),
+        .re_i   (read_enable),
+        .raddr_i(read_index),
+        .rdata_o(read_line[RamWidth*m+:RamWidth])
+    );
   end
 
-  // distance 0 bypasses the banks
+  if (LineWidth > Width + 1) begin : g_line_spare
+    // spare bits of the last macro
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_spare;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_spare = ^read_line[LineWidth-1:Width+1];
+  end
+
+  // distance 0 bypasses the line, distance 1 takes the held record
   always_comb begin
     if (distance_i == '0) begin
       valid_o = valid_i;
       data_o  = data_i;
+    end else if (distance_i == index_t'(1)) begin
+      valid_o = held_valid_i;
+      data_o  = held_data_i;
     end else begin
-      valid_o = valid_q[read_index];
-      data_o  = read_data;
+      valid_o = read_q && filled && read_line[Width];
+      data_o  = read_line[Width-1:0];
     end
   end
 
   `NB_ASSERT_KNOWN(valid_in_known, valid_i)
   `NB_ASSERT_KNOWN(distance_known, distance_i)
+  `NB_ASSERT(held_valid_follows, held_valid_i == $past(valid_i))
+  `NB_ASSERT(held_data_follows, held_valid_i |-> (held_data_i == $past(data_i)))
+  `NB_ASSERT(line_read_known, read_q && filled |-> !$isunknown(read_line[Width]))
   `NB_ASSERT_KNOWN(valid_out_known, valid_o)
   `NB_ASSERT(data_out_known, valid_o |-> !$isunknown(data_o))
 

@@ -79,10 +79,14 @@ module tb_dec;
   int       events;
   int       passes;
   int       vetoed;
-  expect_t  early_queue[       $];
-  expect_t  dec_queue  [       $];
-  cut_def_t cuts       [NumAlgos];
-  longint   first_pass [NumAlgos];
+  expect_t  early_queue   [       $];
+  expect_t  dec_queue     [       $];
+  cut_def_t cuts          [NumBanks] [NumAlgos];
+  int       model_bank;
+  bank_t    traffic_bank;
+  int       bank_differs;
+  bit       compare_banks;
+  longint   first_pass    [NumAlgos];
   string    test_name;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -189,30 +193,63 @@ module tb_dec;
     @(negedge clk);
   endtask
 
-  // cut rows on the model bus, mirrored through MODEL_ADDR and MODEL_DATA and a commit
-  task automatic load_cuts();
+  function automatic row_data_t cut_row(bank_t bank, int r);
+    row_data_t row;
+    for (int s = 0; s < CutsPerRow; s++) begin
+      row[CutSlotWidth*s+:CutSlotWidth] = cuts[bank][CutsPerRow*r+s];
+    end
+    return row;
+  endfunction
+
+  // The reference model holds one model, so it is given the cut rows of the bank an event
+  // reads before that event is decided. Its prescale counters stay as they are.
+  task automatic mirror_bank(bank_t bank);
+    if (model_bank == int'(bank)) return;
+    for (int r = 0; r < NumCutRows; r++) begin
+      nbm_shadow_row_write(RowCutBase + r, cut_row(bank, r));
+    end
+    nbm_commit();
+    model_bank = int'(bank);
+  endtask
+
+  // cut rows of one bank on the model bus
+  task automatic load_cuts(bank_t bank);
     for (int r = 0; r < NumCutRows; r++) begin
       row_data_t row;
-      for (int s = 0; s < CutsPerRow; s++) begin
-        row[CutSlotWidth*s+:CutSlotWidth] = cuts[CutsPerRow*r+s];
-      end
-      model_wr = '{valid: 1'b1, row: row_addr_t'(RowCutBase + r), data: row};
-      nbm_reg_write(AddrModelAddr, (RowCutBase + r) << WordIndexWidth);
-      for (int w = 0; w < WordsPerRow; w++) begin
-        nbm_reg_write(AddrModelData, int'(row[32*w+:32]));
-      end
+      row = cut_row(bank, r);
+      model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowCutBase + r), data: row};
       @(negedge clk);
       // rows outside the cut rows and an idle bus change nothing
-      model_wr = '{valid: 1'b1, row: row_addr_t'(RowBias), data: ~row};
+      model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowBias), data: ~row};
       @(negedge clk);
-      model_wr = '{valid: 1'b0, row: row_addr_t'(RowCutBase + r), data: ~row};
+      model_wr = '{valid: 1'b0, bank: ~bank, row: row_addr_t'(RowCutBase + r), data: ~row};
       @(negedge clk);
     end
-    model_wr = '{valid: 1'b1, row: row_addr_t'(RowLast + 1), data: '1};
+    model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowLast + 1), data: '1};
     @(negedge clk);
     model_wr = '0;
-    nbm_commit();
+    if (model_bank == int'(bank)) model_bank = -1;
   endtask
+
+  // both banks, with other cuts in each
+  task automatic load_banks(int always_true_percent);
+    for (int b = 0; b < NumBanks; b++) begin
+      foreach (cuts[b][a]) cuts[b][a] = random_cut(always_true_percent);
+      load_cuts(bank_t'(b));
+    end
+  endtask
+
+  // raw results of one bank, only to show that the banks decide differently
+  function automatic algo_vec_t raw_of(bank_t bank, score_vec_t value);
+    algo_vec_t raw_bits;
+    for (int a = 0; a < NumAlgos; a++) begin
+      cut_def_t cut;
+      cut = cuts[bank][a];
+      raw_bits[a] = ($signed(value[cut.class_a]) >= $signed(cut.cut_a)) &&
+          (!cut.use_b || ($signed(value[cut.class_b]) >= $signed(cut.cut_b)));
+    end
+    return raw_bits;
+  endfunction
 
   function automatic cut_def_t random_cut(int always_true_percent);
     cut_def_t cut;
@@ -236,7 +273,7 @@ module tb_dec;
     score_vec_t value;
     for (int c = 0; c < NumClasses; c++) begin
       cut_def_t cut;
-      cut = cuts[$urandom_range(0, NumAlgos-1)];
+      cut = cuts[$urandom_range(0, NumBanks-1)][$urandom_range(0, NumAlgos-1)];
       case ($urandom_range(
           0, 7
       ))
@@ -253,11 +290,14 @@ module tb_dec;
     return value;
   endfunction
 
-  function automatic tag_t random_tag(bit errored, bit playback);
+  // the bank is bit 0 of the epoch
+  function automatic tag_t random_tag(bit errored, bit playback, bank_t bank);
     tag_t tag;
     tag = tag_t'({$urandom(), $urandom()});
     tag.valid = 1'b1;
     tag.playback = playback;
+    tag.bank = bank;
+    tag.epoch[0] = bank;
     if (!errored) begin
       tag.cause = '0;
     end else if (tag.cause == '0) begin
@@ -280,7 +320,9 @@ module tb_dec;
       // a replayed event brings the due vector that was captured with it
       live_due = $urandom();
     end
+    mirror_bank(tag.bank);
     nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
+    if (compare_banks && (raw_of(1'b0, value) != raw_of(1'b1, value))) bank_differs++;
     entry.record = '{
         valid: 1'b1,
         word: word,
@@ -323,14 +365,16 @@ module tb_dec;
     end
   endtask
 
-  // a run of events at the slot rate with random gaps
+  // a run of events at the slot rate with random gaps, the bank changing now and then
   task automatic traffic(int count, int errored_percent, int playback_percent, int gap_max);
     for (int n = 0; n < count; n++) begin
       bit errored;
       bit playback;
       errored  = ($urandom_range(0, 99) < errored_percent);
       playback = ($urandom_range(0, 99) < playback_percent);
-      send_event(random_scores(), random_tag(errored, playback), $sformatf("event %0d", events));
+      if ($urandom_range(0, 7) == 0) traffic_bank = ~traffic_bank;
+      send_event(random_scores(), random_tag(errored, playback, traffic_bank), $sformatf(
+                 "event %0d", events));
       idle(SlotCycles - 1 + $urandom_range(0, gap_max));
     end
     quiesce();
@@ -353,8 +397,7 @@ module tb_dec;
   endtask
 
   task automatic setup(int always_true_percent);
-    foreach (cuts[a]) cuts[a] = random_cut(always_true_percent);
-    load_cuts();
+    load_banks(always_true_percent);
     for (int a = 0; a < NumAlgos; a++) begin
       write_prescale(a, 1);
     end
@@ -379,10 +422,10 @@ module tb_dec;
   task automatic run_prescale_max();
     setup(0);
     for (int a = 0; a < NumAlgos; a++) begin
-      cuts[a].cut_a = score_t'(ScoreMin);
-      cuts[a].use_b = 1'b0;
+      cuts[0][a].cut_a = score_t'(ScoreMin);
+      cuts[0][a].use_b = 1'b0;
     end
-    load_cuts();
+    load_cuts(1'b0);
     write_prescale(0, PrescaleMax);
     write_prescale(1, PrescaleMax - 1);
     write_prescale(2, 0);
@@ -393,7 +436,7 @@ module tb_dec;
     foreach (first_pass[a]) first_pass[a] = -1;
     events = 0;
     for (int n = 0; n < PrescaleMax + 3; n++) begin
-      send_event(random_scores(), random_tag(0, 0), "long run");
+      send_event(random_scores(), random_tag(0, 0, 1'b0), "long run");
       if (n % (1 << 22) == 0) $display("%0d events", n);
     end
     quiesce();
@@ -473,35 +516,41 @@ module tb_dec;
     idle(OutDelayDepth + 4);
   endtask
 
+  // Reset for a few cycles, dropping the decisions due from the reset edge on. Counters
+  // restart from zero and the cut banks keep their rows.
+  task automatic apply_reset();
+    longint reset_cycle;
+    rst_n = 1'b0;
+    reset_cycle = cycle;
+    early_queue = early_queue.find(entry) with (entry.due_cycle < reset_cycle);
+    dec_queue = dec_queue.find(entry) with (entry.due_cycle < reset_cycle);
+    idle(3);
+    if (early.valid !== 1'b0 || dec.valid !== 1'b0) fail("decision during reset");
+    rst_n = 1'b1;
+    nbm_init(0, 128);
+    model_bank = -1;
+    for (int a = 0; a < NumAlgos; a++) nbm_reg_write(AddrPrescale + 4 * a, int'(prescale[a]));
+    nbm_reg_write(AddrMask, int'(mask));
+    nbm_reg_write(AddrVeto, int'(veto));
+    nbm_reg_write(AddrDefaultWord, int'(default_word));
+    nbm_reg_write(AddrDefaultAccept, int'({31'(0), default_accept}));
+  endtask
+
   // reset in mid-traffic with records in the delay line, an event right after it
   task automatic run_reset();
     out_delay = 6'd63;
     @(negedge clk);
     setup(50);
     for (int round = 0; round < 4; round++) begin
-      longint reset_cycle;
       for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 5));
       random_masks();
       for (int n = 0; n < 30 + round; n++) begin
-        send_event(random_scores(), random_tag(0, 0), $sformatf("event %0d", events));
+        send_event(random_scores(), random_tag(0, 0, bank_t'(n % 3 == 0)), $sformatf(
+                   "event %0d", events));
         idle(SlotCycles - 1);
       end
-      rst_n = 1'b0;
-      reset_cycle = cycle;
-      early_queue = early_queue.find(entry) with (entry.due_cycle < reset_cycle);
-      dec_queue = dec_queue.find(entry) with (entry.due_cycle < reset_cycle);
-      idle(3);
-      if (early.valid !== 1'b0 || dec.valid !== 1'b0) fail("decision during reset");
-      rst_n = 1'b1;
-      // counters restart from zero, the cut bank keeps its rows
-      nbm_init(0, 128);
-      load_model_mirror();
-      for (int a = 0; a < NumAlgos; a++) nbm_reg_write(AddrPrescale + 4 * a, int'(prescale[a]));
-      nbm_reg_write(AddrMask, int'(mask));
-      nbm_reg_write(AddrVeto, int'(veto));
-      nbm_reg_write(AddrDefaultWord, int'(default_word));
-      nbm_reg_write(AddrDefaultAccept, int'({31'(0), default_accept}));
-      send_event(random_scores(), random_tag(0, 0), "first after reset");
+      apply_reset();
+      send_event(random_scores(), random_tag(0, 0, bank_t'(round % 2)), "first after reset");
       idle(SlotCycles - 1);
       traffic(20, 10, 10, 1);
       idle(OutDelayDepth + 4);
@@ -512,19 +561,99 @@ module tb_dec;
     end
   endtask
 
-  // the model's copy of the cut rows after its reinit
-  task automatic load_model_mirror();
-    for (int r = 0; r < NumCutRows; r++) begin
-      row_data_t row;
-      for (int s = 0; s < CutsPerRow; s++) begin
-        row[CutSlotWidth*s+:CutSlotWidth] = cuts[CutsPerRow*r+s];
+  // events of both banks back to back, every cycle and at the slot rate
+  task automatic run_banks();
+    compare_banks = 1'b1;
+    setup(30);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+    for (int round = 0; round < 10; round++) begin
+      random_masks();
+      for (int n = 0; n < 64; n++) begin
+        bank_t bank;
+        bank = (round % 2 == 0) ? bank_t'(n % 2) : bank_t'($urandom());
+        send_event(random_scores(), random_tag(
+                   $urandom_range(0, 9) == 0, $urandom_range(0, 9) == 0, bank), $sformatf(
+                   "event %0d", events));
+        if ($urandom_range(0, 7) == 0) idle($urandom_range(1, SlotCycles));
       end
-      nbm_reg_write(AddrModelAddr, (RowCutBase + r) << WordIndexWidth);
-      for (int w = 0; w < WordsPerRow; w++) begin
-        nbm_reg_write(AddrModelData, int'(row[32*w+:32]));
-      end
+      traffic(30, 5, 5, 1);
+      if (round % 3 == 2) load_banks(30);
     end
-    nbm_commit();
+    if (bank_differs == 0) fail("the banks never decided differently");
+    $display("%0d events decided differently by the two banks", bank_differs);
+  endtask
+
+  // The bus rewrites the cut rows of the inactive bank while events of the active bank run
+  // back to back. Their decisions must keep the active cuts. Then the banks swap.
+  task automatic run_bank_write();
+    bank_t active;
+    compare_banks = 1'b1;
+    setup(30);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
+    random_masks();
+    active = 1'b0;
+    for (int round = 0; round < 16; round++) begin
+      fork
+        begin
+          for (int n = 0; n < 60; n++) begin
+            send_event(random_scores(), random_tag($urandom_range(0, 9) == 0, 1'b0, active),
+                       $sformatf("round %0d bank %0d event %0d", round, active, n));
+            if ($urandom_range(0, 3) == 0) idle($urandom_range(1, SlotCycles));
+          end
+        end
+        begin
+          // the last event of this bank leaves first
+          repeat ($urandom_range(Latency, Latency + 4)) @(negedge clk);
+          for (int w = 0; w < 24; w++) begin
+            int r;
+            r = $urandom_range(0, NumCutRows - 1);
+            for (int s = 0; s < CutsPerRow; s++) begin
+              cuts[~active][CutsPerRow*r+s] = random_cut(30);
+            end
+            if (model_bank == int'(~active)) model_bank = -1;
+            model_wr = '{
+                valid: 1'b1,
+                bank: ~active,
+                row: row_addr_t'(RowCutBase + r),
+                data: cut_row(~active, r)
+            };
+            @(negedge clk);
+            model_wr = '0;
+            repeat ($urandom_range(0, 2)) @(negedge clk);
+          end
+        end
+      join
+      active = ~active;
+    end
+    if (bank_differs == 0) fail("the banks never decided differently");
+    $display("%0d events decided differently by the two banks", bank_differs);
+  endtask
+
+  // Every OUT_DELAY with decisions back to back, a reset while records are in the line and
+  // decisions from the first cycle after it. Prescales of 0 and 1 keep the counters simple
+  // across the reset.
+  task automatic run_delay_sweep();
+    setup(40);
+    for (int distance = 0; distance < OutDelayDepth; distance++) begin
+      out_delay = OutDelayWidth'(distance);
+      @(negedge clk);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 1));
+      random_masks();
+      for (int n = 0; n < 80; n++) begin
+        send_event(random_scores(), random_tag(
+                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                   $sformatf("delay %0d event %0d", distance, n));
+        if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 3));
+      end
+      idle($urandom_range(0, distance + 2));
+      apply_reset();
+      for (int n = 0; n < 70; n++) begin
+        send_event(random_scores(), random_tag(
+                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                   $sformatf("delay %0d event %0d after reset", distance, n));
+      end
+      idle(OutDelayDepth + 4);
+    end
   endtask
 
   task automatic run_random();
@@ -536,8 +665,10 @@ module tb_dec;
         if ($urandom_range(0, 3) == 0) write_prescale(a, $urandom_range(0, 8));
       end
       if ($urandom_range(0, 3) == 0) begin
-        foreach (cuts[a]) cuts[a] = random_cut(30);
-        load_cuts();
+        bank_t bank;
+        bank = bank_t'($urandom());
+        foreach (cuts[bank][a]) cuts[bank][a] = random_cut(30);
+        load_cuts(bank);
       end
       random_masks();
       traffic(50, 15, 15, 3);
@@ -554,6 +685,10 @@ module tb_dec;
     passes = 0;
     vetoed = 0;
     foreach (first_pass[a]) first_pass[a] = -1;
+    model_bank = -1;
+    traffic_bank = 1'b0;
+    bank_differs = 0;
+    compare_banks = 1'b0;
     rst_n = 1'b0;
     score_valid = 1'b0;
     score = '0;
@@ -587,6 +722,9 @@ module tb_dec;
       "delay_63": run_delay(63);
       "reset": run_reset();
       "random": run_random();
+      "banks": run_banks();
+      "bank_write": run_bank_write();
+      "delay_sweep": run_delay_sweep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(OutDelayDepth + 4);

@@ -10,3 +10,6 @@ UNIT_TESTS += unit/dec:delay_63
 UNIT_TESTS += unit/dec:reset
 UNIT_TESTS += unit/dec:random
 UNIT_TESTS += unit/dec:prescale_max
+UNIT_TESTS += unit/dec:banks
+UNIT_TESTS += unit/dec:bank_write
+UNIT_TESTS += unit/dec:delay_sweep
