@@ -29,9 +29,9 @@ nb_fsel     per-engine gather of 8 of 64 features and 8:1 node selects
 nb_tree     ``NumTrees / 4`` engines, each evaluating one tree per cycle
             over the 4 phases of a slot
 nb_acc      per-class phase sums in carry-save form, exact accumulation
-            with the bias, one saturation
-nb_dec      32 cut algorithms, prescales, mask, veto, default decision and
-            the output delay line
+            with the bias of the event's bank, one saturation
+nb_dec      32 cut algorithms on the cuts of the event's bank, prescales,
+            mask, veto, default decision and the output delay line
 nb_mdl      shadow model in SRAM macros, commit engine, epoch, model bus
 nb_csr      APB4 registers, interrupt causes and the interrupt
 nb_spy      512-event capture ring in SRAM macros, AXI4-Stream readout,
@@ -40,20 +40,23 @@ nb_mon      per-algorithm rate counters over a window of orbits, with a
             snapshot bank
 ==========  ===============================================================
 
-The wrappers ``nb_rst_sync``, ``nb_clk_gate`` and ``nb_ram_sp`` hold the
-reset synchronizer, the clock gate cell and the SRAM macros. Everything
-else is written in generic SystemVerilog.
+The wrappers ``nb_rst_sync``, ``nb_clk_gate``, ``nb_ram_sp`` and
+``nb_ram_2p`` hold the reset synchronizer, the clock gate cell, the
+single-port SRAM macros and the register-file macros with one write and
+one read port. Everything else is written in generic SystemVerilog.
 
 Event tag
 ---------
 
 Every event carries a tag beside its data: valid, crossing ID, orbit
-LSBs, error causes, per-link error bits, the playback bit and the model
-epoch. The tag is formed at the read in ``nb_lnk`` and each unit delays it
-by its own latency, so tag and data reach every stage together. No unit
-looks the event up in shared state later. The epoch and the model error
-cause are bound at the read, from the commit engine's state in that
-cycle.
+LSBs, error causes, per-link error bits, the playback bit, the model bank
+and the model epoch. The tag is formed at the read in ``nb_lnk`` and each
+unit delays it by its own latency, so tag and data reach every stage
+together. No unit looks the event up in shared state later. The bank, the
+epoch and the model error cause are bound at the read, from the commit
+engine's state in that cycle, and the bank always equals bit 0 of the
+epoch. ``nb_acc`` and ``nb_dec`` assert this at every stage that holds a
+tag.
 
 Pipeline and latency
 --------------------
@@ -100,16 +103,60 @@ in carry-save form. The accumulate stage merges each phase sum into a
 bits (131,072 + 128 x 2,048 is below 2^19), and saturating once makes the
 score independent of the phase in which a tree is evaluated.
 
+The biases are held in two banks of flops, written from row 256 of the
+model write bus into the bank that the bus names. They are stored less
+the constant offset that the unsigned leaf encoding adds, so phase 0
+needs no extra operand. The accumulate stage picks the bias by the bank
+in the tag of the phase-0 slice it holds, so events of both banks can
+follow each other on consecutive slots.
+
+Decision
+--------
+
+The cut stage compares the scores with the cuts of the event's bank. The
+cuts are held in two banks of flops written from rows 257 to 260, one
+64-bit slot per algorithm, and a bank is selected by the bank in the tag
+of the scores. The prescale, mask, veto and default substitution follow
+in the same stage, and the record is registered as the early decision,
+which the spy and the monitor take before the output delay.
+
+The output delay line is two ``fakeregfile_64x64`` macros behind
+``nb_ram_2p``, side by side, 64 entries of 128 bits. An entry holds the
+whole decision record, valid bit included, and one entry is written every
+cycle. The macro registers its read address at the clock edge and gives
+the data after it, so the entry due in the next cycle is addressed one
+cycle ahead, ``OUT_DELAY - 1`` entries behind the write pointer. The
+output register then takes one of three sources:
+
+=============  ===========================================================
+``OUT_DELAY``  Source
+=============  ===========================================================
+0              the record of the current cycle, before the early register
+1              the early register, because the entry due is the one being
+               written and the macro cannot return it
+2 to 63        the macro read data
+=============  ===========================================================
+
+The macros have no reset and keep their contents through one. A flag
+and the write pointer tell whether the entry being read has been written
+since the reset, and an entry that has not counts as empty, so no
+decision made before a reset leaves after it. The macros are read only at
+distances of 2 and more, and the read data counts only in the cycle after
+a read.
+
 Model store
 -----------
 
 The shadow tree rows are held in 16 ``fakeram7_256x32`` macros, one per
 32-bit word of a row, so an APB write touches one macro and the commit
 reads all 16 at once. The 5 tail rows are flops. The active model is not a
-central bank: each consumer captures its own rows from the registered
-model write bus (``nb_tree`` the tree rows, ``nb_acc`` the biases,
-``nb_dec`` the cuts). The active bank needs no reset because every event
-read before the first completed commit is errored.
+central store: each consumer holds its own rows in two banks and captures
+them from the registered model write bus (``nb_tree`` the tree rows,
+``nb_acc`` the biases, ``nb_dec`` the cuts), into the bank that the bus
+names. The bus only writes the inactive bank, and ``nb_acc`` and
+``nb_dec`` assert that no write goes to the bank of an event in their
+stages. The banks need no reset because every event read before the first
+completed commit is errored.
 
 The commit engine starts a copy only when the quiet window is open, the
 pipeline is empty, no restart is scheduled and the window has at least as
@@ -143,11 +190,11 @@ Store                                  Size            Implementation
 =====================================  ==============  ========================
 shadow tree rows                       256 x 512       16 ``fakeram7_256x32``
 shadow tail rows                       5 x 512         flops
-active model                           NumTrees x      flops in ``nb_tree``,
-                                       1023 + tail     ``nb_acc``, ``nb_dec``
+active model                           2 x (NumTrees   flops in ``nb_tree``,
+                                       x 1023 + tail)  ``nb_acc``, ``nb_dec``
 alignment buffers                      4 per link      flops
 sine table                             256 x 16        flops, 8 read ports
-output delay line                      64 decisions    flops
+output delay line                      64 x 128        2 ``fakeregfile_64x64``
 spy payload                            512 x 1024      8 ``fakeram7_256x256``
 spy decisions                          512 x 96        6 ``fakeram7_256x32``
 monitor counters and snapshots         2 x 66 x 32     flops

@@ -415,7 +415,8 @@ Output delay
 ~~~~~~~~~~~~
 
 ``OUT_DELAY`` (0 to 63) delays every decision record by that many cycles
-and changes nothing else.
+and changes nothing else. A reset empties the delay line, so no decision
+of an event read before the reset leaves after it.
 
 Model
 -----

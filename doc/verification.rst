@@ -49,9 +49,14 @@ Bench                  What it checks
 ``unit/tree32``,       equal to thresholds, indices 0 and 63, models written between
 ``unit/tree128``       events, full rate and gaps, reset
 ``unit/acc``,          saturation at both ends, the mixed-sign review case, random
-``unit/acc_twr``       leaves, both builds
+``unit/acc_twr``       leaves, both builds, each case in both banks, events of both
+                       banks back to back, bias writes into the inactive bank under
+                       traffic, reset
 ``unit/dec``           prescales 0, 1, 2 and 2^24-1, prescale writes, mask and veto,
-                       errored and replayed events, output delay 0, 1, 37 and 63
+                       errored and replayed events, events of both banks back to
+                       back, cut writes into the inactive bank under traffic, output
+                       delay 0, 1, 37 and 63, every delay from 0 to 63 with
+                       decisions every cycle and a reset with records in the line
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
                        saturation, registers
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,

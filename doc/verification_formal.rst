@@ -32,8 +32,11 @@ nb_ttc_fv         ``nb_ttc``                   Reset first and disabled after it
                                                ``QUIET_LEN`` not above it. Timing
                                                registers held while enabled and in the
                                                cycle after the enable falls.
-nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held.
-                  record in banks of 4 bits
+nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held. The
+                  record, one register-file    macro model registers both addresses
+                  macro model, the early       at the clock edge and gives free data
+                  register of ``nb_dec``       after a cycle without a read or for a
+                                               read of the word being written.
 nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At most
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
@@ -70,7 +73,8 @@ nb_ttc slots               While running, the phase steps by one every cycle and
                            crossing holds within a slot, steps by one per slot and wraps
                            at ``ORBIT_LEN``, and a restart gives crossing 0 in phase 0.
 nb_dec_delay delay         With ``OUT_DELAY`` = d, a record leaves exactly d cycles after
-                           it entered, with its data, and nothing else leaves.
+                           it entered, with its data, and nothing else leaves. No record
+                           leaves in the first d cycles after a reset.
 nb_tree fold               Every feature vector gives ``leaf_valid_o`` on 4 consecutive
                            cycles, 5 to 8 cycles later, with phases 0 to 3 and its own tag.
                            The valid and phase of every fold stage of ``nb_fsel`` and of
@@ -80,8 +84,9 @@ nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` com
 =========================  ================================================================
 
 The slots proof together with the order proof gives decisions in
-crossing-ID order. The delay proof covers the line of ``nb_dec``, and the
-register stage around it in ``nb_dec`` is not part of any proof.
+crossing-ID order. The delay proof covers the line of ``nb_dec`` with the
+early register that serves a delay of 1. The output register of
+``nb_dec`` is not part of any proof.
 
 Results
 -------
@@ -109,7 +114,8 @@ The tree harness runs with two solver steps per clock cycle because the
 bank and fan-out registers sit behind clock gates, so the leaf proof
 depth of 20 steps is 10 cycles. The slots and delay proofs carry helper
 assertions on the internal state (the crossings ahead of the current slot,
-and the entry of one watched record), which are proved with the rest.
+and the write pointer, the read flag and the macro entry of one watched
+record), which are proved with the rest.
 
 Concurrent forms
 ----------------
