@@ -1,0 +1,1 @@
+UNIT_TESTS += unit/align:selftest
