@@ -85,6 +85,7 @@ static struct {
   uint32_t mon_count[MON_COUNTS];
   uint32_t mon_snapshot[MON_COUNTS];
   uint32_t mon_seq;
+  int mon_stopped;
 } nbm;
 
 /* bit access on little-endian 32-bit word vectors */
@@ -470,6 +471,10 @@ void nbm_mon_window_end(void) {
   nbm.mon_seq = (nbm.mon_seq + 1) & 0xFFFFu;
 }
 
+void nbm_mon_stop(int stopped) {
+  nbm.mon_stopped = stopped != 0;
+}
+
 int nbm_mon_read(int addr) {
   if (addr == REG_MON_SEQ) return (int)nbm.mon_seq;
   if (addr == REG_MON_EVENTS) return (int)nbm.mon_snapshot[MON_EVENTS];
@@ -510,7 +515,7 @@ static void decide(const int32_t *score, int errored, int playback, uint32_t due
   /* an errored live event still reports the due vector of the held counters */
   *due = playback ? due_in : live_due;
 
-  if (!playback) {
+  if (!playback && !nbm.mon_stopped) {
     mon_add(MON_EVENTS);
     if (errored) {
       mon_add(MON_ERRORS);

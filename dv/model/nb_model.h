@@ -58,6 +58,10 @@ void nbm_event(const svBitVecVal *payload, int cause, int playback, const svBitV
 /* monitor: the open window ends, its counts become the snapshot */
 void nbm_mon_window_end(void);
 
+/* a window of 0 orbits started (stopped = 1): the counters hold until a window with a length
+   starts */
+void nbm_mon_stop(int stopped);
+
 /* expected snapshot register value at a MON_* byte address */
 int nbm_mon_read(int addr);
 

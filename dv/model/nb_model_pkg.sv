@@ -28,6 +28,33 @@ package nb_model_pkg;
                                          output bit [71:0] scores, output bit [31:0] due);
 
   import "DPI-C" function void nbm_mon_window_end();
+  import "DPI-C" function void nbm_mon_stop(input int stopped);
   import "DPI-C" function int nbm_mon_read(input int addr);
+
+  // link alignment
+  import "DPI-C" function void nba_init(input int links, input int link_width);
+  import "DPI-C" function void nba_config(input int orbit_len, input int resync_delay,
+                                          input int quiet_start, input int quiet_len,
+                                          input int link_en);
+  import "DPI-C" function void nba_beat(input int link, input int beat, input int crossing,
+                                        input int last, input bit [255:0] data);
+  import "DPI-C" function int nba_step(input longint cycle, input int enable, input int resync);
+  import "DPI-C" function int nba_read(output longint slot, output int crossing, output int orbit,
+                                       output int restart, output int window, output int cause,
+                                       output int link_err, output bit [1023:0] payload,
+                                       output longint last_beat);
+  import "DPI-C" function int nba_state(output int phase, output int crossing, output int orbit,
+                                        output int restart, output int window_open,
+                                        output int window_left);
+  import "DPI-C" function longint nba_base();
+  import "DPI-C" function longint nba_restart_slot();
+  import "DPI-C" function int nba_crossing(input longint slot);
+  import "DPI-C" function void nba_link_status(input int link, output int sticky,
+                                               output int locked, output int lead,
+                                               output int beat3_phase, output int errors);
+  import "DPI-C" function void nba_status_clear(input int link, input int bits);
+  import "DPI-C" function int nba_status_change(output longint cycle, output int link,
+                                                output int fresh, output int sticky,
+                                                output int errors);
 
 endpackage
