@@ -142,6 +142,10 @@ module tb_lnk;
   bit       first_cycle_beat = 1'b0;
   bit       pb_active_plan           [int];
   replay_t  pb_plan                  [int];
+  int       status_next              [NumLinks];
+  bit [4:0] status_bits              [NumLinks];
+  int       status_errors            [NumLinks];
+  bit       saturated_seen           [NumLinks];
 
   function automatic void fail(string msg);
     errors++;
@@ -161,11 +165,6 @@ module tb_lnk;
 
   // outputs of cycle cur, before the inputs of cycle cur change
   function automatic void check_outputs();
-    int m;
-    int p;
-    int x;
-    int wend;
-    bit open;
     if (rst_n == 1'b0) return;
 
     // event record
@@ -200,24 +199,32 @@ module tb_lnk;
     end
 
     // slot timing
-    if (seg.t0 >= 0 && cur > seg.t0 && cur < seg.check_end) begin
-      check_eq("phase", phase, mod4(cur - mdl.c0));
-      m = floor4(cur - mdl.c0);
-      p = mod4(cur - mdl.c0);
-      if (m >= mdl.first_slot) begin
-        x = mdl.slot_crossing[m];
-        check_eq("running", running, 1);
-        check_eq("crossing_o", crossing, x);
-        check_eq("orbit_o", orbit, mdl.slot_orbit[m]);
-        check_eq("restart_o", restart, (p == 0) && mdl.slot_restart[m]);
-        wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
-            : seg.quiet_start + seg.quiet_len;
-        open = (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
-        check_eq("window_open", window_open, open);
-        check_eq("window_left", window_left, open ? 4 * (wend - x) - p : 0);
-      end else begin
-        check_eq("running before start", running, 0);
-        check_eq("window before start", window_open, 0);
+    if (cur > seg.enable_at && cur < seg.end_at && mdl.state.exists(cur)) begin
+      slot_state_t st;
+      st = mdl.state[cur];
+      check_eq("phase", phase, st.phase);
+      check_eq("running", running, st.running);
+      if (st.running) begin
+        check_eq("crossing_o", crossing, st.crossing);
+        check_eq("orbit_o", orbit, st.orbit);
+        check_eq("restart_o", restart, st.restart);
+      end
+      check_eq("window_open", window_open, st.window_open);
+      check_eq("window_left", window_left, st.window_left);
+    end
+
+    // link status, one cycle after the model writes it
+    if (cur > seg.enable_at && cur <= seg.end_at) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        while (status_next[l] < mdl.status_points[l].size()
+               && mdl.status_points[l][status_next[l]].cycle <= cur - 1) begin
+          status_bits[l] = mdl.status_points[l][status_next[l]].sticky;
+          status_errors[l] = mdl.status_points[l][status_next[l]].errors;
+          status_next[l]++;
+        end
+        check_eq($sformatf("link %0d sticky", l), status[l][LinkStickyBits-1:0], status_bits[l]);
+        check_eq($sformatf("link %0d errors", l), err_count[l], status_errors[l]);
+        if (err_count[l] == 16'hFFFF) saturated_seen[l] = 1'b1;
       end
     end
   endfunction
@@ -289,6 +296,11 @@ module tb_lnk;
   task automatic run_segment();
     pulses_seen = 0;
     events_seen = 0;
+    foreach (status_next[l]) begin
+      status_next[l] = 0;
+      status_bits[l] = '0;
+      status_errors[l] = 0;
+    end
     rst_plan = 1'b1;
     run_until(seg.enable_at - 1);
     en_plan = 1'b1;
@@ -369,6 +381,9 @@ module tb_lnk;
       "reset_traffic": test_reset_traffic();
       "reset_phase": test_reset_phase();
       "playback": test_playback();
+      "err_saturate": test_err_saturate();
+      "read_misaligned": test_read_misaligned();
+      "relock_flagged": test_relock_flagged();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

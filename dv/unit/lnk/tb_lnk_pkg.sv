@@ -1,5 +1,6 @@
 package tb_lnk_pkg;
   import nb_pkg::*;
+  import nb_model_pkg::*;
 
   localparam int NumLinks = ObjLinks;
   localparam int LinkWidth = ObjLinkWidth;
@@ -30,23 +31,23 @@ package tb_lnk_pkg;
     link_mask_t link_err;
   } replay_t;
 
+  // slot state of one cycle, as the reference model gives it
   typedef struct {
-    int                      first;
-    int                      end_cycle;
-    bit [11:0]               id;
-    bit [3:0]                mask;
-    bit                      framing;
-    bit                      resync;
-    bit [3:0][LinkWidth-1:0] data;
-    bit [4:0]                flags;
-  } record_t;
+    bit running;
+    int phase;
+    int crossing;
+    int orbit;
+    bit restart;
+    bit window_open;
+    int window_left;
+  } slot_state_t;
 
-  // status and flag bit positions, as in the link status register
-  localparam int FlagFraming = 0;
-  localparam int FlagMissing = 1;
-  localparam int FlagMisaligned = 2;
-  localparam int FlagLate = 3;
-  localparam int FlagResync = 4;
+  // link status after a change, from the cycle it is written
+  typedef struct {
+    int       cycle;
+    bit [4:0] sticky;
+    int       errors;
+  } status_point_t;
 
   function automatic int unsigned mix32(int unsigned x);
     x ^= x << 13;
@@ -61,15 +62,10 @@ package tb_lnk_pkg;
     return (x >= 0) ? x / 4 : -((-x + 3) / 4);
   endfunction
 
-  function automatic int mod4(int x);
-    return x - 4 * floor4(x);
-  endfunction
-
   // one run between reset or enable and disable or reset
   class segment;
     int    enable_at;
     int    end_at;
-    int    check_end;
     bit    disable_at_end = 1'b1;
     bit    enable_at_end = 1'b1;
     int    orbit_len = OrbitLenDefault;
@@ -96,24 +92,24 @@ package tb_lnk_pkg;
     endfunction
   endclass
 
-  // transaction model of the slot timing, link alignment and event read
+  // expected values of one segment, from the reference model run over the planned stimulus
   class lnk_model;
-    int              c0;
-    int              first_slot;
-    int              last_slot;
-    int              start;
-    int              slot_crossing[int];
-    int              slot_orbit[int];
-    bit              slot_restart[int];
-    expected_t       events[int];
-    bit              pulse_cycles[int];
-    bit        [4:0] sticky             [NumLinks];
-    int              count              [NumLinks];
-    bit              locked             [NumLinks];
-    int              lead               [NumLinks];
-    int              beat3_phase        [NumLinks];
-    int              errored;
-    record_t         slot_record        [NumLinks][int];
+    int            c0;
+    int            first_slot;
+    int            slot_crossing [int];
+    int            slot_orbit    [int];
+    bit            slot_restart  [int];
+    bit            slot_window   [int];
+    slot_state_t   state         [int];
+    expected_t     events        [int];
+    bit            pulse_cycles  [int];
+    status_point_t status_points [NumLinks][$];
+    bit      [4:0] sticky        [NumLinks];
+    int            count         [NumLinks];
+    bit            locked        [NumLinks];
+    int            lead          [NumLinks];
+    int            beat3_phase   [NumLinks];
+    int            errored;
 
     function bit model_ok_at(segment seg, int cycle);
       return seg.model_ok_random ? ((mix32(cycle) & 7) != 0) : 1'b1;
@@ -123,277 +119,148 @@ package tb_lnk_pkg;
       return (cycle / 37) % 256;
     endfunction
 
-    function bit slot_known(int m);
-      return (m >= first_slot) && slot_crossing.exists(m);
+    // a resync in cycle c: the first cycle of a pin pulse, or the register strobe
+    function bit resync_at(segment seg, int c);
+      return (seg.hw_resync_level.exists(c) && !seg.hw_resync_level.exists(c - 1))
+          || seg.sw_resync.exists(c);
     endfunction
 
-    // crossings of every slot from the resync plan
+    // crossings of every slot from the resync plan, without beats
     function void schedule(segment seg);
-      int d;
-      int later[$];
-      int restarts[$];
-      int pending;
-      int x;
-      int orbit;
-      int delay_round;
-      d = (seg.delay < ResyncDelayMin) ? ResyncDelayMin : seg.delay;
+      run(seg, 1'b0);
+    endfunction
+
+    function void evaluate(segment seg);
+      run(seg, 1'b1);
+    endfunction
+
+    // status as seen at the unit ports in cycle c, one cycle after it is written
+    function void status_at(int l, int c, output bit [4:0] bits, output int errors);
+      bits   = '0;
+      errors = 0;
+      foreach (status_points[l][i]) begin
+        if (status_points[l][i].cycle > c - 1) break;
+        bits   = status_points[l][i].sticky;
+        errors = status_points[l][i].errors;
+      end
+    endfunction
+
+    function void run(segment seg, bit with_beats);
+      longint           slot;
+      longint           last_beat;
+      longint           change_cycle;
+      int               crossing;
+      int               orbit;
+      int               restart;
+      int               window;
+      int               cause;
+      int               link_err;
+      int               fresh;
+      int               bits;
+      int               errors;
+      int               link;
+      int               locked_now;
+      int               lead_now;
+      int               phase_now;
+      bit [1023:0]      payload;
+      slot_state_t      s;
+      int               window_left;
+      int               running;
       seg.resyncs.sort();
       seg.t0 = -1;
       foreach (seg.resyncs[i]) begin
         if (seg.resyncs[i] >= seg.enable_at && seg.resyncs[i] < seg.end_at) begin
-          if (seg.t0 < 0) seg.t0 = seg.resyncs[i];
-          else later.push_back(seg.resyncs[i]);
+          seg.t0 = seg.resyncs[i];
+          break;
         end
       end
       slot_crossing.delete();
       slot_orbit.delete();
       slot_restart.delete();
-      if (seg.t0 < 0) return;
-      c0 = seg.t0 + d;
-      start = c0;
-      pending = -1;
-      foreach (later[i]) begin
-        // first slot start at or after t + d
-        delay_round = later[i] + d;
-        delay_round = c0 + 4 * floor4(delay_round - c0 + 3);
-        if (later[i] < start) begin
-          start = delay_round;
-          continue;
-        end
-        if (pending >= 0 && pending <= later[i]) begin
-          restarts.push_back(pending);
-          pending = -1;
-        end
-        pending = delay_round;
-      end
-      if (pending >= 0) restarts.push_back(pending);
-      first_slot = (start - c0) / 4;
-      last_slot = floor4(seg.end_at - c0) + 8;
-      x = 0;
-      orbit = 0;
-      for (int m = first_slot; m <= last_slot; m++) begin
-        bit is_restart;
-        is_restart = (m == first_slot);
-        foreach (restarts[i]) if (restarts[i] == c0 + 4 * m) is_restart = 1'b1;
-        if (is_restart) begin
-          x = 0;
-          orbit = 0;
-        end else if (x == seg.orbit_len - 1) begin
-          x = 0;
-          orbit++;
-        end else begin
-          x++;
-        end
-        slot_crossing[m] = x;
-        slot_orbit[m] = orbit;
-        slot_restart[m] = is_restart;
-      end
-    endfunction
-
-    // framing: beats of one link into records
-    function void frame(segment seg, int l, ref record_t records[$]);
-      record_t rec;
-      bit open;
-      int previous;
-      open = 1'b0;
-      previous = 0;
-      records.delete();
-      foreach (seg.beats[l][c]) begin
-        beat_t b;
-        bit start;
-        if (c < seg.enable_at || c >= seg.end_at) continue;
-        b = seg.beats[l][c];
-        if (b.num == 0 && open) begin
-          rec.end_cycle = c - 1;
-          records.push_back(rec);
-          open = 1'b0;
-        end
-        start = (b.num == 0) || !open;
-        if (start) begin
-          rec = '{default: 0};
-          rec.first = c;
-          rec.id = b.id;
-          rec.mask = 4'(1 << b.num);
-          rec.framing = b.last != (b.num == 3);
-        end else begin
-          rec.framing |= (b.last != (b.num == 3)) || (b.num <= previous) || (b.id != rec.id);
-          rec.mask |= 4'(1 << b.num);
-        end
-        rec.data[b.num] = b.data;
-        rec.end_cycle = c;
-        previous = b.num;
-        if (b.last || b.num == 3) begin
-          records.push_back(rec);
-          open = 1'b0;
-        end else begin
-          open = 1'b1;
-        end
-      end
-      foreach (records[i]) begin
-        foreach (seg.resyncs[j]) begin
-          if (seg.resyncs[j] >= seg.enable_at && seg.resyncs[j] < seg.end_at
-              && records[i].first < seg.resyncs[j] && seg.resyncs[j] <= records[i].end_cycle) begin
-            records[i].resync = 1'b1;
-          end
-        end
-      end
-    endfunction
-
-    function void note_status(int l, int w, bit [4:0] flags, bit counted);
-      if ((sticky[l] & flags) != flags) pulse_cycles[w] = 1'b1;
-      sticky[l] |= flags;
-      if (counted) count[l]++;
-    endfunction
-
-    function void place(int l, int m, record_t rec, bit [4:0] flags, int w);
-      if (slot_record[l].exists(m)) flags[FlagFraming] = 1'b1;
-      rec.flags = flags;
-      slot_record[l][m] = rec;
-      note_status(l, w, flags, flags != 0);
-    endfunction
-
-    function void align(segment seg, int l, record_t records[$]);
-      int cand_lead;
-      int cand_count;
-      cand_lead  = 0;
-      cand_count = 0;
-      foreach (records[i]) begin
-        record_t rec;
-        int w;
-        int mr;
-        bit [3:0] match;
-        bit late;
-        bit clean;
-        bit single;
-        int ml;
-        bit [4:0] flags;
-        rec = records[i];
-        w   = rec.end_cycle + 1;
-        if (w <= seg.t0 || w >= seg.end_at) continue;
-        mr = floor4(rec.end_cycle + 2 - c0 + 3);
-        ml = 0;
-        for (int k = 0; k < 4; k++) begin
-          match[k] = slot_known(mr + k) && slot_crossing[mr+k] == rec.id;
-          if (match[k]) ml = k;
-        end
-        late = 1'b0;
-        for (int j = 1; j <= 3; j++) begin
-          late |= slot_known(mr - j) && slot_crossing[mr-j] == rec.id;
-        end
-        single = $countones(match) == 1;
-        clean = !rec.framing && rec.mask == 4'hF && !rec.resync;
-        flags = '0;
-        flags[FlagFraming] = rec.framing;
-        flags[FlagMissing] = rec.mask != 4'hF;
-        flags[FlagResync] = rec.resync;
-        if (!locked[l]) begin
-          cand_count = 0;
-          if (single) begin
-            place(l, mr + ml, rec, flags, w);
-            if (clean) begin
-              locked[l] = 1'b1;
-              lead[l]   = ml;
-            end
-          end else begin
-            flags[FlagMisaligned] = 1'b1;
-            note_status(l, w, flags, 1'b1);
-          end
-        end else begin
-          bit candidate;
-          candidate = clean && single && ml != lead[l];
-          if (candidate && cand_lead == ml && cand_count == LockCount - 1) begin
-            lead[l] = ml;
-            cand_count = 0;
-            place(l, mr + ml, rec, flags, w);
-          end else begin
-            if (!match[lead[l]]) begin
-              if (late) flags[FlagLate] = 1'b1;
-              else flags[FlagMisaligned] = 1'b1;
-            end
-            place(l, mr + lead[l], rec, flags, w);
-            if (candidate) begin
-              if (cand_count != 0 && cand_lead == ml) cand_count++;
-              else begin
-                cand_lead  = ml;
-                cand_count = 1;
-              end
-            end else begin
-              cand_count = 0;
-            end
-          end
-        end
-      end
-    endfunction
-
-    function void evaluate(segment seg);
-      record_t records[$];
-      int wend;
-      schedule(seg);
+      slot_window.delete();
+      state.delete();
       events.delete();
       pulse_cycles.delete();
       errored = 0;
+      c0 = -1;
+      first_slot = 0;
       for (int l = 0; l < NumLinks; l++) begin
+        status_points[l].delete();
         sticky[l] = '0;
         count[l] = 0;
         locked[l] = 1'b0;
         lead[l] = 0;
         beat3_phase[l] = -1;
-        slot_record[l].delete();
-        foreach (seg.beats[l][c]) begin
-          if (seg.beats[l][c].num == 3 && c <= seg.end_at) begin
-            beat3_phase[l] = (seg.t0 >= 0 && c > seg.t0) ? mod4(c - c0) : -1;
+      end
+
+      // every segment starts from reset
+      nba_init(NumLinks, LinkWidth);
+      nba_config(seg.orbit_len, seg.delay, seg.quiet_start, seg.quiet_len, int'(seg.link_en));
+      for (int c = seg.enable_at; c <= seg.end_at; c++) begin
+        bit enable;
+        enable = c < seg.end_at;
+        for (int l = 0; l < NumLinks && with_beats; l++) begin
+          if (seg.beats[l].exists(c)) begin
+            beat_t b;
+            b = seg.beats[l][c];
+            nba_beat(l, int'(b.num), int'(b.id), int'(b.last), 256'(b.data));
           end
         end
-        if (seg.t0 < 0 || !seg.link_en[l]) continue;
-        frame(seg, l, records);
-        align(seg, l, records);
-      end
-      if (seg.t0 < 0) return;
-      wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
-          : seg.quiet_start + seg.quiet_len;
-      for (int m = first_slot; m <= last_slot; m++) begin
-        int rc;
-        int x;
-        bit delivered;
-        bit open;
-        expected_t e;
-        err_cause_t cause;
-        rc = c0 + 4 * m;
-        if (rc >= seg.end_at) break;
-        x = slot_crossing[m];
-        open = (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
-        delivered = 1'b0;
-        e = '{default: 0};
-        cause = '0;
-        for (int l = 0; l < NumLinks; l++) begin
-          if (!seg.link_en[l]) continue;
-          if (slot_record[l].exists(m)) begin
-            record_t r;
-            r = slot_record[l][m];
-            delivered = 1'b1;
-            for (int b = 0; b < 4; b++) begin
-              if (r.mask[b]) e.payload[(4*l+b)*LinkWidth+:LinkWidth] = r.data[b];
-            end
-            cause.framing |= r.flags[FlagFraming] || r.flags[FlagMissing];
-            cause.misaligned |= r.flags[FlagMisaligned];
-            cause.late |= r.flags[FlagLate];
-            cause.resync |= r.flags[FlagResync];
-            if (r.flags != 0) e.link_err |= 1 << l;
-            if (r.end_cycle > e.last_beat3) e.last_beat3 = r.end_cycle;
-          end else begin
-            cause.missing = 1'b1;
-            e.link_err |= 1 << l;
+        if (nba_step(c, int'(enable), int'(enable && resync_at(seg, c)))) begin
+          bit is_event;
+          is_event = nba_read(slot, crossing, orbit, restart, window, cause, link_err, payload,
+                              last_beat) != 0;
+          if (c0 < 0) c0 = int'(nba_base());
+          slot_crossing[int'(slot)] = crossing;
+          slot_orbit[int'(slot)] = orbit;
+          slot_restart[int'(slot)] = restart != 0;
+          slot_window[int'(slot)] = window != 0;
+          if (is_event) begin
+            expected_t  e;
+            err_cause_t full;
+            e = '{default: 0};
+            full = err_cause_t'(cause);
+            full.model = !model_ok_at(seg, c);
+            e.payload = payload;
+            e.crossing = crossing;
+            e.orbit_lsb = orbit % 16;
+            e.cause = int'(full);
+            e.link_err = link_err;
+            e.epoch = epoch_at(c);
+            e.last_beat3 = int'(last_beat);
+            if (full != 0) errored++;
+            events[c+1] = e;
           end
         end
-        if (open && !delivered) continue;
-        cause.model = !model_ok_at(seg, rc);
-        e.crossing = x;
-        e.orbit_lsb = slot_orbit[m] % 16;
-        e.cause = int'(cause);
-        e.epoch = epoch_at(rc);
-        if (cause != 0) errored++;
-        events[rc+1] = e;
+        running = nba_state(phase_now, s.crossing, s.orbit, restart, window, window_left);
+        if (phase_now >= 0) begin
+          s.running = running != 0;
+          s.phase = phase_now;
+          s.restart = restart != 0;
+          s.window_open = window != 0;
+          s.window_left = window_left;
+          state[c] = s;
+        end
+        while (nba_status_change(change_cycle, link, fresh, bits, errors)) begin
+          status_point_t point;
+          if (fresh != 0) pulse_cycles[int'(change_cycle)] = 1'b1;
+          point.cycle = int'(change_cycle);
+          point.sticky = 5'(bits);
+          point.errors = errors;
+          status_points[link].push_back(point);
+        end
+        // lock state before the disable of the last cycle takes effect
+        if (c == seg.end_at - 1) begin
+          for (int l = 0; l < NumLinks; l++) begin
+            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
+            locked[l] = locked_now != 0;
+            lead[l] = lead_now;
+            beat3_phase[l] = phase_now;
+          end
+        end
       end
+      for (int l = 0; l < NumLinks; l++) status_at(l, seg.end_at, sticky[l], count[l]);
+      if (c0 < 0 && seg.t0 >= 0) c0 = seg.t0 + seg.delay;
     endfunction
   endclass
 

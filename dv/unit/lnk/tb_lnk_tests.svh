@@ -74,12 +74,7 @@ function automatic void send(int l, int m, int lead, int shift = 0);
 endfunction
 
 function automatic bit in_window(int m);
-  int x;
-  int wend;
-  x = mdl.slot_crossing[m];
-  wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
-      : seg.quiet_start + seg.quiet_len;
-  return (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
+  return mdl.slot_window.exists(m) && mdl.slot_window[m];
 endfunction
 
 function automatic void stream(int l, int lead, int first, int last, int shift = 0);
@@ -205,7 +200,7 @@ task automatic test_resync_ambiguous();
   seg.link_en   = 4'b0011;
   mdl.schedule(seg);
   target = 114;
-  seg.software_resync(mdl.c0 + 4 * target - 17);
+  seg.software_resync(mdl.c0 + 4 * target - 21);
   mdl.schedule(seg);
   check_eq("old crossing 0", mdl.slot_crossing[target-2], 0);
   check_eq("old crossing 1", mdl.slot_crossing[target-1], 1);
@@ -406,4 +401,106 @@ task automatic test_playback();
   run_segment();
   pb_active_plan.delete();
   pb_plan.delete();
+endtask
+
+// one flagged record per cycle on every link until LINK_ERRORS saturates, then clean traffic
+task automatic test_err_saturate();
+  int burst_first;
+  int burst_last;
+  int resume;
+  new_segment(75000);
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 20);
+  // single beats with tlast, half of them with the crossing of their slot and half with any
+  burst_first = mdl.c0 + 4 * 21;
+  burst_last = burst_first + 65600;
+  for (int c = burst_first; c <= burst_last; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      int m;
+      int id;
+      m  = floor4(c + 2 - mdl.c0 + 3) + l;
+      id = (c % 2 == 0) ? mdl.slot_crossing[m] : int'(mix32(c * 4 + l) % seg.orbit_len);
+      add_beat(l, c, 0, id, 1'b1);
+    end
+  end
+  resume = floor4(burst_last - mdl.c0) + 8;
+  for (int l = 0; l < NumLinks; l++) stream(l, l, resume, resume + 40);
+  end_after_slot(resume + 40);
+  mdl.evaluate(seg);
+  for (int l = 0; l < NumLinks; l++) begin
+    check_eq($sformatf("scenario: link %0d saturates", l), mdl.count[l], 65535);
+    saturated_seen[l] = 1'b0;
+  end
+  expect_event(resume + 10, 0, 0);
+  run_segment();
+  for (int l = 0; l < NumLinks; l++) begin
+    check_eq($sformatf("link %0d reached 65535 at its cycle", l), saturated_seen[l], 1);
+  end
+  // the sticky bits clear, the count stays until a reset
+  clear_status();
+  for (int l = 0; l < NumLinks; l++) check_eq("count after a status clear", err_count[l], 65535);
+  reset_block(3);
+  for (int l = 0; l < NumLinks; l++) check_eq("count after reset", err_count[l], 0);
+endtask
+
+// A second resync before the scheduled restart replaces it, after records of the replaced
+// numbering were written: those records meet a slot of the other numbering at the read.
+task automatic test_read_misaligned();
+  int restart;
+  int replaced;
+  int t2;
+  new_segment(20000, 20);
+  seg.orbit_len = 64;
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  restart = 150;
+  seg.software_resync(mdl.c0 + 4 * restart - 21);
+  t2 = mdl.c0 + 4 * restart - 3;
+  seg.hw_resync(t2);
+  mdl.schedule(seg);
+  replaced = restart + 5;
+  check_eq("scenario: replaced restart", mdl.slot_restart[restart], 0);
+  check_eq("scenario: new restart", mdl.slot_restart[replaced], 1);
+  // records that start before t2 carry the numbering of the first restart
+  for (int l = 0; l < NumLinks; l++) begin
+    for (int m = restart; m <= restart + l; m++) begin
+      fault[l][m] = KindWrongId;
+      wrong_id[l][m] = m - restart;
+    end
+    stream(l, l, 0, 300);
+  end
+  end_after_slot(300);
+  mdl.evaluate(seg);
+  expect_event(restart - 1, 0, 0);
+  expect_event(restart, 8'h18, 4'hF);
+  expect_event(restart + 1, 8'h18, 4'hE);
+  expect_event(restart + 2, 8'h18, 4'hC);
+  expect_event(restart + 3, 8'h18, 4'h8);
+  expect_event(restart + 4, 0, 0);
+  expect_event(replaced, 0, 0);
+  run_segment();
+endtask
+
+// a relock counts records that match one slot at the new lead, flagged or not
+task automatic test_relock_flagged();
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  stream(0, 0, 0, 150);
+  stream(1, 1, 0, 150);
+  stream(3, 0, 0, 150);
+  stream(2, 2, 0, 99);
+  fault[2][101] = KindMissing;
+  fault[2][102] = KindIdBeat;
+  stream(2, 0, 100, 150);
+  end_after_slot(150);
+  mdl.evaluate(seg);
+  check_eq("scenario: relocked", mdl.lead[2], 0);
+  // the fourth and fifth records replace the second and third, written at the old lead
+  expect_event(102, 8, 4);
+  expect_event(103, 1, 4);
+  expect_event(104, 1, 4);
+  expect_event(105, 0, 0);
+  run_segment();
 endtask

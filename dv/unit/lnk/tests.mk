@@ -10,3 +10,6 @@ UNIT_TESTS += unit/lnk:quiet
 UNIT_TESTS += unit/lnk:reset_traffic
 UNIT_TESTS += unit/lnk:reset_phase
 UNIT_TESTS += unit/lnk:playback
+UNIT_TESTS += unit/lnk:err_saturate
+UNIT_TESTS += unit/lnk:read_misaligned
+UNIT_TESTS += unit/lnk:relock_flagged
