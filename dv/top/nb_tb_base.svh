@@ -85,14 +85,6 @@ typedef struct {
 } beat_t;
 
 typedef struct {
-  bit                   valid;
-  bit [11:0]            id;
-  bit [5:0]             cause;
-  bit [RecordWidth-1:0] data;
-  longint               end_cycle;
-} entry_t;
-
-typedef struct {
   longint    slot;
   longint    read_cycle;
   longint    due;

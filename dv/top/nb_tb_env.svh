@@ -16,7 +16,6 @@ class nb_env;
   nb_apb_driver     apb;
   nb_link_driver    links[TbLinks];
   nb_resync_driver  resync;
-  nb_link_ref       refs[TbLinks];
   nb_dec_monitor    decisions;
   nb_scoreboard     board;
 
@@ -45,15 +44,28 @@ class nb_env;
   bit [7:0]         cause_seen;
   bit [7:0]         int_enable;
 
-  // slots and crossings as the reader numbers them
+  // slots and crossings, mirrored from the alignment model
   bit               run_known;
   bit               running;
   longint           base;
-  longint           anchor_slot;
-  int               anchor_crossing;
   longint           restart_slot;
-  int               crossing_history[longint];
   bit               window_prev;
+
+  // alignment model inputs of this cycle and its read
+  beat_t            link_beats[TbLinks];
+  bit               align_enable;
+  bit               resync_now;
+  longint           model_base;
+  bit               align_read;
+  bit               align_event;
+  longint           align_slot;
+  int               align_crossing;
+  bit               align_restart;
+  bit               align_window;
+  int               align_cause;
+  int               align_link_err;
+  bit [1023:0]      align_payload;
+  longint           align_last_beat;
 
   // commit, in an early and a late reading of the in-flight rule
   commit_state_t    commit[2];
@@ -83,6 +95,7 @@ class nb_env;
   int               total_events;
   int               total_errored;
   int               cause_count[6];
+  int               errored_slots[longint];
 
   // spy
   nb_rng            spy_rng;
@@ -125,7 +138,6 @@ class nb_env;
     apb = new(bus, rng);
     foreach (links[l]) links[l] = new(bus, l, rng);
     resync = new(bus);
-    foreach (refs[l]) refs[l] = new(this, l);
     decisions = new(bus);
     board = new(this);
     watchdog = 2_000_000;
@@ -192,11 +204,14 @@ class nb_env;
     run_known = 0;
     running = 0;
     restart_slot = -1;
-    crossing_history.delete();
     window_prev = 0;
     foreach (commit[v]) commit[v] = '{default: 0};
     model_valid = 0;
-    foreach (refs[l]) refs[l].reset();
+    nba_init(TbLinks, TbLinkWidth);
+    align_enable = 0;
+    resync_now = 0;
+    model_base = -1;
+    align_read = 0;
     board.reset();
     apb.reset();
     resync.reset();
@@ -210,6 +225,7 @@ class nb_env;
     lead_switch_slot = '{-1, -1, -1, -1};
     events_read = 0;
     errored_read = 0;
+    errored_slots.delete();
     clean_from_slot = -1;
     spy_capturing = 0;
     spy_stop_on_error = 1;
@@ -261,7 +277,8 @@ class nb_env;
     rise = resync.drive(cycle);
     if (in_reset) return;
     if (rise) resync_event(cycle);
-    if (enabled) foreach (refs[l]) refs[l].observe(cycle, beats[l]);
+    link_beats = beats;
+    align_enable = enabled;
   endfunction
 
   function void sample();
@@ -278,6 +295,7 @@ class nb_env;
     txn = apb.sample(cycle);
     if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");
+    align_step();
     if (run_known) slot_step();
     commit_step();
     board.step(cycle, decisions.sample(), out_delay);
@@ -354,6 +372,7 @@ class nb_env;
     if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
                                                  txn.data[12:0] > OrbitLenMax)) return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
+    if (txn.write && txn.addr == RegResyncDelay && txn.data[7:0] < ResyncDelayMin) return 1;
     if (txn.write && txn.addr == RegSpyCtrl) begin
       if ((txn.data & (SpyRead | SpyPlay)) != 0 && (!spy_stopped || spy_reading || play_active))
         return 1;
@@ -386,6 +405,15 @@ class nb_env;
     end
     if (!txn.write) return;
     nbm_reg_write(int'(txn.addr), int'(txn.data));
+    if (timing_register(txn.addr)) begin
+      int written;
+      written = int'(txn.data);
+      nba_config(txn.addr == RegOrbitLen ? written & 16'h1FFF : orbit_len,
+                 txn.addr == RegResyncDelay ? written & 8'hFF : resync_delay,
+                 txn.addr == RegQuietStart ? written & 16'hFFF : quiet_start,
+                 txn.addr == RegQuietLen ? written & 16'h1FFF : quiet_len,
+                 txn.addr == RegLinkEn ? written & 4'hF : int'(link_en));
+    end
     case (txn.addr)
       RegOrbitLen: orbit_len = txn.data[12:0];
       RegResyncDelay: resync_delay = txn.data[7:0];
@@ -403,16 +431,16 @@ class nb_env;
       RegSpyStart: spy_start = txn.data[8:0];
       RegSpyLen: spy_len = txn.data[9:0];
       RegSpyCtrl: spy_control(txn);
+      RegLinkStatus, RegLinkStatus + 4, RegLinkStatus + 8, RegLinkStatus + 12:
+        nba_status_clear(int'(txn.addr - RegLinkStatus) / 4, int'(txn.data[4:0]));
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
-          foreach (refs[l]) refs[l].unlock();
         end else if (!txn.data[0] && enabled) begin
           enabled = 0;
           running = 0;
           run_known = 0;
           restart_slot = -1;
-          foreach (refs[l]) refs[l].unlock();
         end
         if (txn.data[1]) resync_event(txn.done_cycle);
         if (txn.data[2])
@@ -474,14 +502,7 @@ class nb_env;
 
   // slots and crossings
   function int crossing_at(longint slot);
-    if (crossing_history.exists(slot)) return crossing_history[slot];
-    if (restart_slot >= 0 && slot >= restart_slot) return int'((slot - restart_slot) % orbit_len);
-    return int'((anchor_crossing + slot - anchor_slot) % orbit_len);
-  endfunction
-
-  function longint read_slot_after(longint at);
-    if (at <= base) return 0;
-    return (at - base + 3) / 4;
+    return nba_crossing(slot);
   endfunction
 
   function bit window_open(longint slot);
@@ -505,24 +526,67 @@ class nb_env;
     return 4 * (stop - crossing_at(slot)) - phase;
   endfunction
 
+  // a resync in this cycle, for the alignment model
   function void resync_event(longint at);
-    int delay;
-    delay = resync_delay < ResyncDelayMin ? ResyncDelayMin : resync_delay;
-    foreach (refs[l]) refs[l].resync_seen();
-    if (!enabled) return;
-    if (!run_known) begin
+    resync_now = 1;
+  endfunction
+
+  // the alignment model takes this cycle's beats, enable level and resync
+  function void align_step();
+    longint change_cycle;
+    longint run_base;
+    int     link;
+    int     fresh;
+    int     sticky;
+    int     errors;
+    int     orbit;
+    int     restart;
+    int     window;
+    foreach (link_beats[l])
+      if (link_beats[l].valid)
+        nba_beat(l, int'(link_beats[l].beat), int'(link_beats[l].crossing),
+                 int'(link_beats[l].last), 256'(link_beats[l].data));
+    align_read = nba_step(cycle, int'(align_enable), int'(resync_now)) != 0;
+    resync_now = 0;
+    if (align_read) begin
+      align_event = nba_read(align_slot, align_crossing, orbit, restart, window, align_cause,
+                             align_link_err, align_payload, align_last_beat) != 0;
+      align_restart = restart != 0;
+      align_window = window != 0;
+    end
+    run_base = nba_base();
+    if (run_base >= 0 && model_base < 0) begin
       run_known = 1;
-      base = at + delay;
-      anchor_slot = 0;
-      anchor_crossing = 0;
-      restart_slot = -1;
-      crossing_history.delete();
+      base = run_base;
       window_prev = 0;
       next_plan_slot = 0;
-      return;
     end
-    if (!running) return;
-    restart_slot = read_slot_after(at + delay);
+    if (run_base < 0) run_known = 0;
+    model_base = run_base;
+    restart_slot = nba_restart_slot();
+    while (nba_status_change(change_cycle, link, fresh, sticky, errors))
+      if (fresh != 0) cause_seen[IrqLinkError] = 1;
+  endfunction
+
+  // LINK_STATUS and LINK_ERRORS as the alignment model has them
+  function bit [31:0] link_status(int l);
+    int sticky;
+    int locked;
+    int lead;
+    int phase;
+    int errors;
+    nba_link_status(l, sticky, locked, lead, phase, errors);
+    return 32'(lead) << 12 | 32'(locked) << 10 | 32'(phase < 0 ? 0 : phase) << 8 | 32'(sticky);
+  endfunction
+
+  function int link_errors(int l);
+    int sticky;
+    int locked;
+    int lead;
+    int phase;
+    int errors;
+    nba_link_status(l, sticky, locked, lead, phase, errors);
+    return errors;
   endfunction
 
   // commit engine, both readings
@@ -567,20 +631,13 @@ class nb_env;
     longint slot;
     bit     open;
     bit     restart_now;
-    if (cycle < base || (cycle - base) % 4 != 0) return;
+    if (!align_read) return;
     running = 1;
-    slot = (cycle - base) / 4;
-    restart_now = restart_slot == slot;
-    if (restart_slot == slot) begin
-      anchor_slot = slot;
-      anchor_crossing = 0;
-      restart_slot = -1;
-    end else if (slot == 0) cause_seen[IrqResync] = 1;
-    if (anchor_slot == slot) cause_seen[IrqResync] = 1;
-    crossing_history[slot] = crossing_at(slot);
-    if (crossing_history.exists(slot - 64)) crossing_history.delete(slot - 64);
+    slot = align_slot;
+    restart_now = align_restart && slot != 0;
+    if (align_restart) cause_seen[IrqResync] = 1;
     mon_slot(slot, restart_now);
-    open = window_open(slot);
+    open = align_window;
     if (window_prev && !open) begin
       foreach (commit[v]) if (commit[v].pending && !commit[v].copying) commit[v].aborts++;
       if (commit[0].pending && !commit[0].copying) begin
@@ -594,8 +651,6 @@ class nb_env;
   endfunction
 
   function void read_event(longint slot, bit open);
-    entry_t      entries[TbLinks];
-    bit          delivered;
     bit [5:0]    cause;
     bit [1023:0] payload;
     bit [31:0]   word;
@@ -605,38 +660,26 @@ class nb_env;
     bit [71:0]   scores;
     bit [31:0]   due;
     expect_t     item;
-    delivered = 0;
-    cause = 0;
-    payload = 0;
-    item.last_beat = -1;
-    for (int l = 0; l < TbLinks; l++) begin
-      entries[l] = refs[l].take(slot);
-      if (!link_en[l]) continue;
-      if (entries[l].valid) begin
-        delivered = 1;
-        cause |= entries[l].cause;
-        payload[RecordWidth*l+:RecordWidth] = entries[l].data;
-        // a record sent with lead d ends 4d cycles ahead of the lead-0 beat 3 that L counts from
-        if (entries[l].end_cycle + 4 * refs[l].lead > item.last_beat)
-          item.last_beat = entries[l].end_cycle + 4 * refs[l].lead;
-      end else cause[CauseMissing] = 1;
-    end
+    cause = 6'(align_cause);
+    payload = align_payload;
+    // a record sent with lead d ends 4d cycles ahead of the lead-0 beat 3 that L counts from
+    item.last_beat = align_last_beat;
     if (play_active && !open) begin
       if (slot >= play_first_slot) replay(slot);
       return;
     end
-    if (open && !delivered) return;
+    if (!align_event) return;
     agree("event read");
-    if (!model_valid || commit[0].copying) cause[CauseModel] = 1;
+    if (!model_valid) cause[CauseModel] = 1;
     nbm_event(payload, int'(cause), 0, 32'h0, word, accept, error, epoch, scores, due);
     events_read++;
     total_events++;
     if (cause != 0) errored_read++;
     if (cause != 0) total_errored++;
+    if (cause != 0) errored_slots[slot] = int'(cause);
     if (cause != 0 && verbose)
-      $display("cycle %0d: slot %0d crossing %0d errored, cause %06b, links %06b %06b %06b %06b",
-               cycle, slot, crossing_at(slot), cause, entries[0].cause, entries[1].cause,
-               entries[2].cause, entries[3].cause);
+      $display("cycle %0d: slot %0d crossing %0d errored, cause %06b, links %04b", cycle, slot,
+               crossing_at(slot), cause, align_link_err[3:0]);
     if (cause != 0 && clean_from_slot >= 0 && slot >= clean_from_slot) errored_late++;
     for (int c = 0; c < 6; c++) if (cause[c]) cause_count[c]++;
     if (cause != 0) cause_seen[IrqEventError] = 1;
@@ -659,16 +702,8 @@ class nb_env;
       kept.slot = slot;
       kept.payload = payload;
       kept.crossing = item.crossing;
-      kept.cause = cause & 6'b111100;
-      kept.link_error = 0;
-      // the event cause says framing for a missing beat, and missing only for an absent record
-      for (int l = 0; l < TbLinks; l++) begin
-        if (!link_en[l]) continue;
-        kept.link_error[l] = !entries[l].valid || entries[l].cause != 0;
-        if (!entries[l].valid) kept.cause[CauseMissing] = 1;
-        else if (entries[l].cause[CauseFraming] || entries[l].cause[CauseMissing])
-          kept.cause[CauseFraming] = 1;
-      end
+      kept.cause = cause;
+      kept.link_error = 4'(align_link_err);
       kept.epoch = item.epoch;
       kept.accept = accept;
       kept.error = error;
@@ -977,7 +1012,8 @@ class nb_env;
     end
     if (crossing_at(slot) != 0) return;
     mon_orbits++;
-    if (mon_length != 0 && mon_orbits == mon_length) begin
+    // a stopped monitor starts a window at every orbit start, with no snapshot
+    if (mon_length == 0 || mon_orbits == mon_length) begin
       mon_close(slot);
       mon_open();
     end
@@ -986,6 +1022,7 @@ class nb_env;
   function void mon_open();
     mon_length = mon_window;
     mon_orbits = 0;
+    nbm_mon_stop(int'(mon_length == 0));
   endfunction
 
   function void mon_close(longint slot);
