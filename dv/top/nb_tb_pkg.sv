@@ -8,4 +8,5 @@ package nb_tb_pkg;
   `include "nb_tb_env.svh"
   `include "nb_tb_models.svh"
   `include "nb_tb_tests.svh"
+  `include "nb_tb_tests_link.svh"
 endpackage

@@ -1,3 +1,5 @@
+typedef class nb_link_tests;
+
 class nb_tests;
   nb_env           env;
   nb_model_builder builder;
@@ -36,7 +38,7 @@ class nb_tests;
   endfunction
 
   task run(string name);
-    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4"})) begin
+    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4", "uc3_tower"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -45,7 +47,10 @@ class nb_tests;
       "directed": directed();
       "uc2": uc2();
       "uc3": uc3();
-      "uc3_random": uc3_random();
+      "uc3_random", "uc3_tower", "spy_start", "mon_stop": begin
+        nb_link_tests link = new(env);
+        link.run_link(name);
+      end
       "uc5": uc5();
       "model_cause": model_cause();
       "uc4": uc4();
@@ -435,28 +440,26 @@ class nb_tests;
     env.clean_from_slot = 1600;
     env.start_run(0, 1);
 
-    // resync pin pulse in mid-record of slot 600, restart four slots later
+    // resync pin pulse in mid-record of slot 600, restart five slots later
     slot = 600;
-    env.upstream_restarts.push_back(slot + 4);
+    env.upstream_restarts.push_back(slot + 5);
     env.resync.pulses.push_back(env.base + 4 * slot - 3);
     wait (env.cycle >= env.base + 4 * (slot + 300));
 
     // a second resync through CTRL.RESYNC, completing 3 cycles before a read
     wait (env.cycle >= env.base + 4 * 1490);
     env.upstream_restarts.push_back(1504);
-    wait (env.cycle >= env.base + 4 * 1498 + 3);
+    wait (env.cycle >= env.base + 4 * 1498 - 1);
     env.write(RegCtrl, CtrlEnable | CtrlResync);
     env.check(env.restart_slot == 1504, $sformatf("CTRL.RESYNC restart at slot %0d",
                                                   env.restart_slot));
     wait (env.cycle >= env.base + 4 * (env.last_slot - 20));
     for (int l = 0; l < 4; l++)
-      env.read_check(RegLinkStatus + 12'(4 * l),
-                     32'(env.refs[l].locked) << 10 | 32'(env.refs[l].lead) << 12 | 32'h200 |
-                         32'(env.refs[l].status_bits()), 32'h371F,
-                     $sformatf("LINK_STATUS %0d sticky bits, lock and lead", l));
+      env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F,
+                     $sformatf("LINK_STATUS %0d sticky bits, phase, lock and lead", l));
     for (int l = 0; l < 4; l++)
-      env.read_check(RegLinkErrors + 12'(4 * l), env.refs[l].dropped + env.refs[l].flagged,
-                     32'hFFFF, $sformatf("LINK_ERRORS %0d", l));
+      env.read_check(RegLinkErrors + 12'(4 * l), env.link_errors(l), 32'hFFFF,
+                     $sformatf("LINK_ERRORS %0d", l));
     wait (env.cycle >= env.base + 4 * env.last_slot);
     env.post(RegCtrl, 0);
     env.wait_apb_idle();
@@ -467,48 +470,6 @@ class nb_tests;
     env.check(env.cause_count[CauseLate] != 0, "no late event");
     env.check(env.cause_count[CauseFraming] != 0, "no framing event");
     env.check(env.cause_count[CauseResync] != 0, "no resync event");
-    env.check(env.errored_late == 0, $sformatf("%0d errored events after slot %0d",
-                                               env.errored_late, env.clean_from_slot));
-    counters_check();
-    check_latency();
-  endtask
-
-  // use case 3 with random faults on every link, then a quiet stretch that must be clean
-  task uc3_random();
-    fault_e kinds[7] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder,
-                         FaultBeatId, FaultNoLast};
-    int     injected;
-    reset_block(0);
-    timing(1001, 0, 90, 0, 4'hF);
-    env.load_sine();
-    decision_setup(1);
-    env.load_model(case_model("ens_rand_4.hex"));
-    env.lead = '{2, 0, 1, 0};
-    env.send_links = 4'hF;
-    env.first_slot = 90;
-    env.last_slot = 3000;
-    for (longint slot = 120; slot < 2200; slot++) begin
-      int crossing;
-      int link;
-      fault_e kind;
-      crossing = int'(slot % 1001);
-      if (crossing < 110 || crossing > 980 || !env.rng.chance(5)) continue;
-      link = env.rng.below(4);
-      kind = kinds[env.rng.below(7)];
-      if (env.faults.exists(4 * slot + link)) continue;
-      env.faults[4*slot+link] = kind;
-      if (kind == FaultLate) env.faults[4*(slot+1)+link] = FaultAbsent;
-      injected++;
-    end
-    env.clean_from_slot = 2300;
-    env.start_run(0, 1);
-    wait (env.cycle >= env.base + 4 * env.last_slot);
-    env.post(RegCtrl, 0);
-    env.wait_apb_idle();
-    env.drain();
-    print_summary();
-    $display("%0d faults injected", injected);
-    env.check(env.errored_read >= injected / 2, "faults produced too few errored events");
     env.check(env.errored_late == 0, $sformatf("%0d errored events after slot %0d",
                                                env.errored_late, env.clean_from_slot));
     counters_check();
@@ -1043,7 +1004,7 @@ class nb_tests;
 
     // a CTRL.RESYNC restart ends the window that started at orbit 9 after 60 slots
     env.upstream_restarts.push_back(restart);
-    command_at(RegCtrl, CtrlEnable | CtrlResync, restart - 5, 1);
+    command_at(RegCtrl, CtrlEnable | CtrlResync, restart - 6, 1);
     env.check(env.restart_slot == restart, $sformatf("CTRL.RESYNC restart at slot %0d",
                                                      env.restart_slot));
     wait (env.cycle >= env.base + 4 * (restart + orbit_slots + 50));

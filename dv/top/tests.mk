@@ -7,3 +7,5 @@ TOP_TESTS += top:uc5
 TOP_TESTS += top:model_cause
 TOP_TESTS += top:uc4
 TOP_TESTS += top:uc4_mon
+TOP_TESTS += top:spy_start
+TOP_TESTS += top:mon_stop
