@@ -670,7 +670,7 @@ class nb_env;
     end
     if (!align_event) return;
     agree("event read");
-    if (!model_valid) cause[CauseModel] = 1;
+    if (!model_valid || commit[0].copying) cause[CauseModel] = 1;
     nbm_event(payload, int'(cause), 0, 32'h0, word, accept, error, epoch, scores, due);
     events_read++;
     total_events++;
