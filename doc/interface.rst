@@ -141,7 +141,9 @@ completes.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
   after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
   counter restarts at 0. Slots before it keep the old numbering. A second
-  resync before the scheduled restart replaces it.
+  resync before the scheduled restart replaces it. A resync between the
+  run-start resync and the run start schedules a restart in the same way,
+  and the slots before it are numbered from the run start.
 * ``RESYNC_DELAY`` is 17 to 255. The minimum lets every link with a lead
   of up to 3 start its new numbering after the pulse (see the read and
   event rule).
@@ -167,7 +169,18 @@ only, and the crossing ID of beat 0 on every beat. A record ends on its
 beat 3 (or ``tlast``), or when a beat 0 arrives before the record ended,
 in which case the partial record ends one cycle earlier. A record with any
 of these faults is flagged. The status register separates a skipped or
-absent beat (missing beat) from every other fault (framing).
+absent beat (missing beat) from every other fault (framing). A record has
+a missing beat when one of the beat numbers 0 to 3 never arrived in it.
+A repeated or out-of-order beat number, ``tlast`` on another beat than 3
+and a crossing ID that differs from beat 0's are framing faults. One
+record can carry both flags. A beat that arrives while no record is open
+starts a record, whatever its number.
+
+The framing checkers run while ``CTRL.ENABLE`` is set. Records that end
+at or before the cycle ``t`` of the run-start resync are discarded
+without status, because the slot grid is not yet known. A link whose
+``LINK_EN`` bit is clear assembles no records and sets no status, but
+its beat-3 phase is still reported.
 
 Lead and lock
 ~~~~~~~~~~~~~
@@ -181,8 +194,11 @@ from it). A lead of 0 to 3 is legal.
 
 A link is unlocked after reset and after every enable. An unlocked link
 locks at the lead of its first unflagged record whose crossing ID matches
-exactly one of the 4 slots from ``r``. Records of an unlocked link that
-match no slot or more than one are dropped (misaligned status).
+exactly one of the 4 slots from ``r``. A flagged record that matches
+exactly one slot is written into that slot and does not lock the link.
+Records of an unlocked link that match no slot or more than one are
+dropped. A dropped record sets the misaligned status beside its own
+framing flags.
 
 A locked link writes every record into the slot at its locked lead. A
 record whose crossing ID differs from that slot's crossing is written
@@ -190,8 +206,9 @@ flagged: late if the ID equals the crossing of one of the 3 slots read
 before ``r``, misaligned otherwise. After 4 consecutive records that each
 match exactly one slot at the same lead other than the locked one, the
 link relocks at that lead, and the fourth of them is written at the new
-lead. A record written into an entry that already holds a record from the
-same link replaces it and is flagged framing.
+lead. Flagged records count toward the four as well, and any other
+record restarts the count. A record written into an entry that already
+holds a record from the same link replaces it and is flagged framing.
 
 Because the lead is locked, a record with a wrong crossing ID never
 displaces the good record of another slot, and a crossing ID that is
@@ -201,7 +218,11 @@ Read and event rule
 ~~~~~~~~~~~~~~~~~~~
 
 In phase 0 of every slot after run start, the reader takes the entry for
-that slot from every link and clears it. A slot is an event when it lies
+that slot from every link and clears it. A record whose crossing ID
+differs from the slot's crossing and that was not written flagged
+misaligned or late is flagged misaligned at the read. This happens only
+when a second resync replaces a scheduled restart after records of the
+replaced numbering were written. A slot is an event when it lies
 outside the quiet window, or when any enabled link delivered a record to
 it. Inside the quiet window, a slot in which no enabled link delivered is
 empty and produces no decision.
@@ -622,6 +643,13 @@ Bits        Access  Meaning
 13:12       RO      locked lead
 ==========  ======  ==================================================
 
+The sticky bits are set when a record with that flag is written or
+dropped, or when the read flags it. The beat-3 phase is that of the last
+beat numbered 3 since the run-start resync. ``LINK_ERRORS`` counts each
+flagged or dropped record once, even when the read flags it again. It
+stops at 65535 and only a reset clears it, so clearing the status bits
+leaves it as it is.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -662,7 +690,10 @@ cause change ``L - 1`` cycles after the read cycle of the next window's
 first slot, when the decision of the window's last event has been
 counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
 snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
-window starts. Software reads ``MON_SEQ`` before and after the snapshot
+window starts. While the monitor is stopped, every orbit start and every
+restart starts a window without taking a snapshot, so a non-zero value
+written then takes effect at the next orbit start, with the counters at
+zero. Software reads ``MON_SEQ`` before and after the snapshot
 registers to detect a snapshot taken in between.
 
 Spy

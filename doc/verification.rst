@@ -19,6 +19,23 @@ takes effect and which slot an event is read in, from the rules of the
 specification. Its own self-test checks hand-worked cases of the
 specification (``unit/model:selftest``).
 
+The link alignment is modeled once, in its own part of the model
+(``dv/model/nb_align.c``), at the level of records and slots. It is fed
+every cycle with the beats at the link ports, the ``CTRL.ENABLE`` level and
+the cycle of each resync, and it gives the slot grid and crossing
+numbering with scheduled restarts, the records assembled by the framing
+checkers, the lock and lead of each link, the slot each record is written
+to with its flags, the read of every slot (event or empty, cause bits,
+per-link error bits, payload) and the link status and error counts with
+the cycle in which each change is written. The ``nb_lnk`` unit bench runs
+it over the planned stimulus of a test before the run and checks the
+event record, the slot timing of ``nb_ttc`` and the link status in every
+cycle. The top-level bench runs it beside the design and takes from it
+the crossing and errors of every decision, the spy's cause and link error
+bits, ``LINK_STATUS``, ``LINK_ERRORS`` and the ``LINK_ERROR`` and
+``RESYNC`` causes. Its self-test (``unit/align:selftest``) checks
+hand-worked cases of the link alignment rules.
+
 Test inputs are made by the project: random ensembles from
 ``dv/tests/gen_ensemble.py`` and one ensemble fitted in NumPy to
 Gaussian-mixture events by ``dv/tests/fit_ensemble.py``. Both write into
@@ -30,11 +47,14 @@ Test plan
 =====================  ===============================================================
 Bench                  What it checks
 =====================  ===============================================================
-``unit/lnk``           framing faults, lead lock and relock, orbit wrap at 3,561 with
-                       leads 0 to 3, resync with early links and traffic across the
-                       restart, an ambiguous crossing ID across a restart, a wrong ID
-                       matching a waiting slot, faults on every link, the quiet window,
-                       reset in traffic and at each of the 4 phases, playback hook
+``unit/lnk``           framing faults, lead lock and relock, a relock through flagged
+                       records, orbit wrap at 3,561 with leads 0 to 3, resync with early
+                       links and traffic across the restart, an ambiguous crossing ID
+                       across a restart, a replaced restart that leaves records of the
+                       other numbering for the read to flag, a wrong ID matching a
+                       waiting slot, faults on every link, ``LINK_ERRORS`` saturating on
+                       every link, the quiet window, reset in traffic and at each of the
+                       4 phases, playback hook
 ``unit/mdl``           commit start conditions, a request in the last cycle before a
                        window, aborts and retries, exact and short windows, refusals,
                        261 rows in order within 300 cycles, epoch wrap, reset in a copy
@@ -57,14 +77,52 @@ Bench                  What it checks
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
-                       cases, events during a copy, spy and monitors
-``top_twr``            use cases 1 and 2 of the tower build, directed corner cases
+                       cases, events during a copy, spy and monitors, ``SPY_START``,
+                       a stopped monitor
+``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases
 =====================  ===============================================================
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must
 have one bin.
+
+Link tests
+----------
+
+The tests below check link faults and resyncs. Each compares every
+decision with the models at its cycle, and the fault tests also compare
+the set of errored events with the set that the test planned from its own
+fault list, so an error bit on an unaffected event, or a clean event where
+a fault was injected, fails the test. The last column is the CPU time of
+one run under ``make test`` on an 8-core machine shared with other jobs,
+with the bench already built. The relock test fails on the present RTL,
+which counts only unflagged records toward a relock, and is listed in
+``dv/known_failing.txt``.
+
+============================  ==========================================================  =====
+Test                          What it checks                                              CPU s
+============================  ==========================================================  =====
+``unit/lnk:err_saturate``     one flagged record per cycle on every link until            7
+                              ``LINK_ERRORS`` reaches 65,535 at the model's cycle; it
+                              then holds, a status clear leaves it, a reset clears it
+``unit/lnk:read_misaligned``  a second resync replaces a scheduled restart after records  0.3
+                              of the replaced numbering were written; the read flags
+                              them misaligned
+``unit/lnk:relock_flagged``   a relock in which two of the four records are flagged       0.3
+``top:uc3_random``            random faults on single links and on all links at once,     12
+                              three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
+                              four orbits at full rate; summary counts of every cause,
+                              resyncs and all-link faults, each required to be non-zero
+``top_twr:uc3_tower``         every fault kind before and after a pin resync and a        6
+                              ``CTRL.RESYNC`` in mid-event, in the tower build
+``top:spy_start``             ``SPY_START`` reset value, written values with the          0.7
+                              reserved bits set, and a readout from the programmed entry
+``top:mon_stop``              ``MON_WINDOW = 0``: the running window ends with its        10
+                              snapshot, then no snapshot, cause or ``MON_SEQ`` change,
+                              also across a restart; a new length starts at the next
+                              orbit start with the counters at zero
+============================  ==========================================================  =====
 
 Planted test bugs
 -----------------

@@ -109,13 +109,6 @@ by a test or by reasoning, with its reason.
   feature uses it.
 - `rtl/nb_spy.sv` is about 725 lines, above the 600-line guide for one
   module.
-- The expected values of the link bench come from a model inside that
-  bench, not from the C reference model. The top-level bench has its own
-  alignment model, which agrees with it.
-- Tests not yet written: a link error counter reaching saturation, the
-  read-side misaligned flag of `nb_lnk_align`, a read of `SPY_START`,
-  link faults and resync in the tower build at the top level, and
-  `MON_WINDOW = 0` at the top level.
 - The proofs do not cover the registers around the output delay line,
   the datapath, or playback. See the formal verification document.
 - A CI run takes about 24 minutes on 8 cores, above the ten-minute aim.
