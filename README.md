@@ -107,8 +107,6 @@ by a test or by reasoning, with its reason.
   check the setting; a wrong one flags those records misaligned.
 - In the tower build the 4,096-flop sine table is built although no
   feature uses it.
-- `rtl/nb_spy.sv` is about 725 lines, above the 600-line guide for one
-  module.
 - The proofs do not cover the registers around the output delay line,
   the datapath, or playback. See the formal verification document.
 - A CI run takes about 24 minutes on 8 cores, above the ten-minute aim.
