@@ -31,8 +31,8 @@ class nb_link_tests extends nb_tests;
     else injected[kind] = 1;
   endfunction
 
-  // a resync in phase 1 or 2 of slot k flags the record in progress on every link, which is the
-  // one for slot k + 1 + lead, and restarts the numbering at slot k + 6
+  // With RESYNC_DELAY at 20, a resync in phase 1 or 2 of slot k flags the record in progress on
+  // every link, which is the one for slot k + 1 + lead, and restarts the numbering at slot k + 6.
   function longint plan_resync(longint k);
     for (int l = 0; l < TbLinks; l++) expected_errored[k+1+env.lead[l]] = 1;
     env.upstream_restarts.push_back(k + 6);
@@ -58,7 +58,8 @@ class nb_link_tests extends nb_tests;
     foreach (expected_errored[slot]) begin
       if (env.errored_slots.exists(slot)) continue;
       missing++;
-      if (missing <= 5) env.fail($sformatf("%s: slot %0d was planned errored and read clean", what, slot));
+      if (missing <= 5)
+        env.fail($sformatf("%s: slot %0d was planned errored and read clean", what, slot));
     end
     foreach (env.errored_slots[slot]) begin
       if (expected_errored.exists(slot)) continue;
@@ -94,6 +95,7 @@ class nb_link_tests extends nb_tests;
     print_summary();
     $display("%0d resyncs, %0d slots with a fault on every link", resyncs, all_link_slots);
     foreach (injected[kind]) $display("  %0d faults of kind %s", injected[kind], kind.name());
+    env.check(injected.num() == 7, $sformatf("%0d of 7 fault kinds injected", injected.num()));
     for (int c = 0; c < 6; c++)
       if (causes_expected[c])
         env.check(env.cause_count[c] != 0, $sformatf("no event with the %s cause", names[c]));
@@ -174,6 +176,11 @@ class nb_link_tests extends nb_tests;
       return;
     end
     reset_block(2);
+    // the field alone is checked against the minimum
+    env.refused(1, RegResyncDelay, ResyncDelayMin - 1);
+    env.refused(1, RegResyncDelay, 32'h100);
+    env.write(RegResyncDelay, 32'h100 | ResyncDelayMin);
+    env.read_check(RegResyncDelay, ResyncDelayMin, 32'hFFFF_FFFF, "RESYNC_DELAY at its minimum");
     timing(500, 0, 80, 0, 4'h1);
     env.write(RegDefaultWord, 32'hA5C3_0F96);
     env.write(RegDefaultAccept, 1);
