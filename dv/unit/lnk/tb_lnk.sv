@@ -19,8 +19,10 @@ module tb_lnk;
   crossing_t                                               quiet_start = '0;
   logic         [   OrbitLenWidth-1:0]                     quiet_len = '0;
   logic         [        NumLinks-1:0]                     link_en = '1;
+  bank_t                                                   bank = '0;
   epoch_t                                                  epoch = '0;
-  logic                                                    model_ok = 1'b1;
+  logic                                                    model_valid = 1'b1;
+  logic                                                    rst_n_last = 1'b0;
 
   logic         [        NumLinks-1:0][     LinkWidth-1:0] tdata = '0;
   logic         [        NumLinks-1:0][     UserWidth-1:0] tuser = '0;
@@ -99,8 +101,9 @@ module tb_lnk;
       .tready_o       (tready),
       .enable_i       (enable),
       .link_en_i      (link_en),
+      .bank_i         (bank),
       .epoch_i        (epoch),
-      .model_ok_i     (model_ok),
+      .model_valid_i  (model_valid),
       .running_i      (running),
       .phase_i        (phase),
       .phase_valid_i  (phase_valid),
@@ -142,6 +145,10 @@ module tb_lnk;
   bit       first_cycle_beat = 1'b0;
   bit       pb_active_plan           [int];
   replay_t  pb_plan                  [int];
+  int       status_next              [NumLinks];
+  bit [4:0] status_bits              [NumLinks];
+  int       status_errors            [NumLinks];
+  bit       saturated_seen           [NumLinks];
 
   function automatic void fail(string msg);
     errors++;
@@ -161,11 +168,6 @@ module tb_lnk;
 
   // outputs of cycle cur, before the inputs of cycle cur change
   function automatic void check_outputs();
-    int m;
-    int p;
-    int x;
-    int wend;
-    bit open;
     if (rst_n == 1'b0) return;
 
     // event record
@@ -179,6 +181,7 @@ module tb_lnk;
         check_eq("cause", evt_tag.cause, e.cause);
         check_eq("link_err", evt_tag.link_err, e.link_err);
         check_eq("epoch", evt_tag.epoch, e.epoch);
+        check_eq("bank", evt_tag.bank, e.epoch % 2);
         check_eq("playback", evt_tag.playback, e.playback);
         check_eq("tag valid", evt_tag.valid, 1);
         checks++;
@@ -200,24 +203,32 @@ module tb_lnk;
     end
 
     // slot timing
-    if (seg.t0 >= 0 && cur > seg.t0 && cur < seg.check_end) begin
-      check_eq("phase", phase, mod4(cur - mdl.c0));
-      m = floor4(cur - mdl.c0);
-      p = mod4(cur - mdl.c0);
-      if (m >= mdl.first_slot) begin
-        x = mdl.slot_crossing[m];
-        check_eq("running", running, 1);
-        check_eq("crossing_o", crossing, x);
-        check_eq("orbit_o", orbit, mdl.slot_orbit[m]);
-        check_eq("restart_o", restart, (p == 0) && mdl.slot_restart[m]);
-        wend = (seg.quiet_start + seg.quiet_len > seg.orbit_len) ? seg.orbit_len
-            : seg.quiet_start + seg.quiet_len;
-        open = (seg.quiet_len != 0) && (x >= seg.quiet_start) && (x < wend);
-        check_eq("window_open", window_open, open);
-        check_eq("window_left", window_left, open ? 4 * (wend - x) - p : 0);
-      end else begin
-        check_eq("running before start", running, 0);
-        check_eq("window before start", window_open, 0);
+    if (cur > seg.enable_at && cur < seg.end_at && mdl.state.exists(cur)) begin
+      slot_state_t st;
+      st = mdl.state[cur];
+      check_eq("phase", phase, st.phase);
+      check_eq("running", running, st.running);
+      if (st.running) begin
+        check_eq("crossing_o", crossing, st.crossing);
+        check_eq("orbit_o", orbit, st.orbit);
+        check_eq("restart_o", restart, st.restart);
+      end
+      check_eq("window_open", window_open, st.window_open);
+      check_eq("window_left", window_left, st.window_left);
+    end
+
+    // link status, one cycle after the model writes it
+    if (cur > seg.enable_at && cur <= seg.end_at) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        while (status_next[l] < mdl.status_points[l].size()
+               && mdl.status_points[l][status_next[l]].cycle <= cur - 1) begin
+          status_bits[l] = mdl.status_points[l][status_next[l]].sticky;
+          status_errors[l] = mdl.status_points[l][status_next[l]].errors;
+          status_next[l]++;
+        end
+        check_eq($sformatf("link %0d sticky", l), status[l][LinkStickyBits-1:0], status_bits[l]);
+        check_eq($sformatf("link %0d errors", l), err_count[l], status_errors[l]);
+        if (err_count[l] == 16'hFFFF) saturated_seen[l] = 1'b1;
       end
     end
   endfunction
@@ -228,8 +239,9 @@ module tb_lnk;
     enable = en_plan;
     ttc_resync = seg.hw_resync_level.exists(cur);
     sw_resync = seg.sw_resync.exists(cur);
-    model_ok = mdl.model_ok_at(seg, cur);
+    model_valid = mdl.model_ok_at(seg, cur);
     epoch = epoch_t'(mdl.epoch_at(cur));
+    bank = epoch[0];
     orbit_len = OrbitLenWidth'(seg.orbit_len);
     resync_delay = ResyncDelayWidth'(seg.delay);
     quiet_start = crossing_t'(seg.quiet_start);
@@ -266,6 +278,7 @@ module tb_lnk;
     @(negedge clk);
     cur++;
     check_outputs();
+    rst_n_last = rst_n;
     drive_inputs();
     #1;
     // the read pulses depend on the playback inputs of this cycle, so they are checked after them
@@ -273,8 +286,9 @@ module tb_lnk;
       check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
       check_eq("evt_live", evt_live, mdl.events.exists(cur + 1) && !mdl.events[cur+1].playback);
     end
+    // ready rises one cycle after reset ends
     checks++;
-    if (tready !== {NumLinks{rst_n}}) fail("tready does not follow reset");
+    if (tready !== {NumLinks{rst_n && rst_n_last}}) fail("tready does not follow reset");
     if (cur > Watchdog) begin
       $display("TEST FAILED");
       $fatal(1, "watchdog");
@@ -289,6 +303,11 @@ module tb_lnk;
   task automatic run_segment();
     pulses_seen = 0;
     events_seen = 0;
+    foreach (status_next[l]) begin
+      status_next[l] = 0;
+      status_bits[l] = '0;
+      status_errors[l] = 0;
+    end
     rst_plan = 1'b1;
     run_until(seg.enable_at - 1);
     en_plan = 1'b1;
@@ -369,6 +388,9 @@ module tb_lnk;
       "reset_traffic": test_reset_traffic();
       "reset_phase": test_reset_phase();
       "playback": test_playback();
+      "err_saturate": test_err_saturate();
+      "read_misaligned": test_read_misaligned();
+      "relock_flagged": test_relock_flagged();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);
