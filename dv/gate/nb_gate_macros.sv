@@ -1,6 +1,4 @@
-// simulation models of the platform macros behind their pin names, for the
-// synthesized netlist. They behave as the behavioral models of the RAM
-// wrappers, with storage and read data unknown until written.
+// platform macros for the netlist, with the behavior of the wrapper models
 
 module nb_gate_ram_sp #(
     parameter int unsigned Width = 32,
@@ -72,5 +70,36 @@ module fakeram7_256x256 (
       .wd_in,
       .rd_out
   );
+
+endmodule
+
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem_q[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // no read data after a cycle without a read, nor for the word written on the same edge
+  always_ff @(posedge rclk) begin
+    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
+      rdata_out <= mem_q[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
 
 endmodule

@@ -13,36 +13,36 @@ module tb_gate_reset;
   localparam logic [ApbDataWidth-1:0] IdObject = 32'h4E42_0100;
   localparam int unsigned ControlWidth = ObjLinks + 6;
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic [  ObjLinks-1:0][ObjLinkWidth-1:0]     lnk_tdata;
-  logic [  ObjLinks-1:0][   UserWidth-1:0]     lnk_tuser;
-  logic [  ObjLinks-1:0]                       lnk_tlast;
-  logic [  ObjLinks-1:0]                       lnk_tvalid;
-  wire  [  ObjLinks-1:0]                       lnk_tready;
-  logic                                        ttc_resync;
-  logic                                        psel;
-  logic                                        penable;
-  logic                                        pwrite;
-  logic [ApbAddrWidth-1:0]                     paddr;
-  logic [ApbDataWidth-1:0]                     pwdata;
-  logic [ApbDataWidth/8-1:0]                   pstrb;
-  wire  [ApbDataWidth-1:0]                     prdata;
-  wire                                         pready;
-  wire                                         pslverr;
-  wire                                         irq;
-  wire                                         dec_valid;
-  wire  [    NumAlgos-1:0]                     dec_word;
-  wire                                         dec_accept;
-  wire                                         dec_error;
-  wire                                         dec_playback;
-  wire  [CrossingWidth-1:0]                    dec_crossing;
-  wire  [   EpochWidth-1:0]                    dec_epoch;
-  wire  [NumClasses*ScoreWidth-1:0]            dec_score;
-  wire  [              63:0]                   spy_tdata;
-  wire                                         spy_tlast;
-  wire                                         spy_tvalid;
-  logic                                        spy_tready;
+  logic                                               clk;
+  logic                                               rst_n;
+  logic [             ObjLinks-1:0][ObjLinkWidth-1:0] lnk_tdata;
+  logic [             ObjLinks-1:0][   UserWidth-1:0] lnk_tuser;
+  logic [             ObjLinks-1:0]                   lnk_tlast;
+  logic [             ObjLinks-1:0]                   lnk_tvalid;
+  wire  [             ObjLinks-1:0]                   lnk_tready;
+  logic                                               ttc_resync;
+  logic                                               psel;
+  logic                                               penable;
+  logic                                               pwrite;
+  logic [         ApbAddrWidth-1:0]                   paddr;
+  logic [         ApbDataWidth-1:0]                   pwdata;
+  logic [       ApbDataWidth/8-1:0]                   pstrb;
+  wire  [         ApbDataWidth-1:0]                   prdata;
+  wire                                                pready;
+  wire                                                pslverr;
+  wire                                                irq;
+  wire                                                dec_valid;
+  wire  [             NumAlgos-1:0]                   dec_word;
+  wire                                                dec_accept;
+  wire                                                dec_error;
+  wire                                                dec_playback;
+  wire  [        CrossingWidth-1:0]                   dec_crossing;
+  wire  [           EpochWidth-1:0]                   dec_epoch;
+  wire  [NumClasses*ScoreWidth-1:0]                   dec_score;
+  wire  [                     63:0]                   spy_tdata;
+  wire                                                spy_tlast;
+  wire                                                spy_tvalid;
+  logic                                               spy_tready;
 
   nb_top_obj dut (
       .clk_i         (clk),
@@ -79,11 +79,13 @@ module tb_gate_reset;
   );
 
   // control outputs
-  wire [ControlWidth-1:0] control = {lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast};
+  wire [ControlWidth-1:0] control = {
+    lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast
+  };
 
   int unsigned errors = 0;
   int unsigned checked = 0;
-  bit          watch = 1'b0;
+  bit watch = 1'b0;
 
   initial begin
     clk = 1'b0;
@@ -97,8 +99,9 @@ module tb_gate_reset;
       if ($isunknown(control)) begin
         errors++;
         if (errors <= 10) begin
-          $display("%t unknown control output: lnk_tready %b dec_valid %b irq %b pready %b pslverr %b spy_tvalid %b spy_tlast %b",
-                   $time, lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast);
+          $display(
+              "%t unknown control output: lnk_tready %b dec_valid %b irq %b pready %b pslverr %b spy_tvalid %b spy_tlast %b",
+              $time, lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast);
         end
       end
     end
@@ -128,7 +131,8 @@ module tb_gate_reset;
     penable <= 1'b0;
   endtask
 
-  task automatic expect_read(input logic [ApbAddrWidth-1:0] addr, input logic [ApbDataWidth-1:0] mask,
+  task automatic expect_read(input logic [ApbAddrWidth-1:0] addr,
+                             input logic [ApbDataWidth-1:0] mask,
                              input logic [ApbDataWidth-1:0] expected, input logic expected_error);
     logic [ApbDataWidth-1:0] data;
     logic error;
