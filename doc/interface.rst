@@ -203,11 +203,12 @@ framing flags.
 A locked link writes every record into the slot at its locked lead. A
 record whose crossing ID differs from that slot's crossing is written
 flagged: late if the ID equals the crossing of one of the 3 slots read
-before ``r``, misaligned otherwise. After 4 consecutive records that each
-match exactly one slot at the same lead other than the locked one, the
-link relocks at that lead, and the fourth of them is written at the new
-lead. Flagged records count toward the four as well, and any other
-record restarts the count. A record written into an entry that already
+before ``r``, misaligned otherwise. After 4 consecutive unflagged records
+that each match exactly one slot at the same lead other than the locked
+one, the link relocks at that lead, and the fourth of them is written at
+the new lead. Any other record, a flagged one included, restarts the
+count, because the crossing ID of a record with a framing fault cannot be
+trusted to move the lead. A record written into an entry that already
 holds a record from the same link replaces it and is flagged framing.
 
 Because the lead is locked, a record with a wrong crossing ID never

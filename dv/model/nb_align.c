@@ -281,7 +281,8 @@ static void write_record(int l, const record_t *record) {
     return;
   }
 
-  if (matches == 1 && match_lead != link->lead) {
+  /* only unflagged records move the lead */
+  if (matches == 1 && match_lead != link->lead && flags == 0) {
     if (link->candidate_count != 0 && link->candidate_lead == match_lead) {
       link->candidate_count++;
     } else {

@@ -497,10 +497,14 @@ task automatic test_relock_flagged();
   end_after_slot(150);
   mdl.evaluate(seg);
   check_eq("scenario: relocked", mdl.lead[2], 0);
-  // the fourth and fifth records replace the second and third, written at the old lead
+  // the flagged records 101 and 102 restart the count, so the link relocks at record 106
   expect_event(102, 8, 4);
-  expect_event(103, 1, 4);
-  expect_event(104, 1, 4);
-  expect_event(105, 0, 0);
+  expect_event(103, 9, 4);
+  expect_event(104, 9, 4);
+  expect_event(105, 8, 4);
+  // records 106 and 107 replace records 104 and 105, written at the old lead
+  expect_event(106, 1, 4);
+  expect_event(107, 1, 4);
+  expect_event(108, 0, 0);
   run_segment();
 endtask
