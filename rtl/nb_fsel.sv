@@ -3,18 +3,20 @@
 module nb_fsel
   import nb_pkg::*;
 (
-    input  logic                                             clk_i,
+    input  logic                                                           clk_i,
     // disable iff samples the reset, which verilator takes for a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic                                             rst_ni,
+    input  logic                                                           rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                             fv_valid_i,
-    input  feature_vec_t                                     fv_i,
-    input  feature_index_t [SlotCycles-1:0][GatherWidth-1:0] feature_index_i,
-    input  node_sel_t      [SlotCycles-1:0][   NumNodes-1:0] node_sel_i,
-    output logic                                             node_valid_o,
-    output phase_t                                           node_phase_o,
-    output feature_t       [  NumNodes-1:0]                  node_x_o
+    input  logic                                                           fv_valid_i,
+    input  bank_t                                                          fv_bank_i,
+    input  feature_vec_t                                                   fv_i,
+    input  feature_index_t [NumBanks-1:0][SlotCycles-1:0][GatherWidth-1:0] feature_index_i,
+    input  node_sel_t      [NumBanks-1:0][SlotCycles-1:0][   NumNodes-1:0] node_sel_i,
+    output logic                                                           node_valid_o,
+    output phase_t                                                         node_phase_o,
+    output bank_t                                                          node_bank_o,
+    output feature_t       [NumNodes-1:0]                                  node_x_o
 );
 
   localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
@@ -40,17 +42,22 @@ module nb_fsel
   logic   fanout_valid_q;
   phase_t fanout_phase_d;
   phase_t fanout_phase_q;
+  bank_t  fanout_bank_d;
+  bank_t  fanout_bank_q;
 
   assign fanout_valid_d = fv_valid_i | (fanout_valid_q & (fanout_phase_q != LastPhase));
   assign fanout_phase_d = fv_valid_i ? '0 : fanout_phase_q + phase_t'(1);
+  assign fanout_bank_d  = fv_valid_i ? fv_bank_i : fanout_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fanout_valid_q <= 1'b0;
       fanout_phase_q <= '0;
+      fanout_bank_q  <= '0;
     end else begin
       fanout_valid_q <= fanout_valid_d;
       fanout_phase_q <= fanout_phase_d;
+      fanout_bank_q  <= fanout_bank_d;
     end
   end
 
@@ -59,10 +66,11 @@ module nb_fsel
   feature_t [GatherWidth-1:0] gather_q;
   logic                       gather_valid_q;
   phase_t                     gather_phase_q;
+  bank_t                      gather_bank_q;
 
   always_comb begin
     for (int g = 0; g < GatherWidth; g++) begin
-      gather_d[g] = feature_q[feature_index_i[fanout_phase_q][g]];
+      gather_d[g] = feature_q[feature_index_i[fanout_bank_q][fanout_phase_q][g]];
     end
   end
 
@@ -74,9 +82,11 @@ module nb_fsel
     if (!rst_ni) begin
       gather_valid_q <= 1'b0;
       gather_phase_q <= '0;
+      gather_bank_q  <= '0;
     end else begin
       gather_valid_q <= fanout_valid_q;
       gather_phase_q <= fanout_phase_q;
+      gather_bank_q  <= fanout_bank_q;
     end
   end
 
@@ -85,10 +95,11 @@ module nb_fsel
   feature_t [NumNodes-1:0] node_x_q;
   logic                    node_valid_q;
   phase_t                  node_phase_q;
+  bank_t                   node_bank_q;
 
   always_comb begin
     for (int n = 0; n < NumNodes; n++) begin
-      node_x_d[n] = gather_q[node_sel_i[gather_phase_q][n]];
+      node_x_d[n] = gather_q[node_sel_i[gather_bank_q][gather_phase_q][n]];
     end
   end
 
@@ -100,14 +111,17 @@ module nb_fsel
     if (!rst_ni) begin
       node_valid_q <= 1'b0;
       node_phase_q <= '0;
+      node_bank_q  <= '0;
     end else begin
       node_valid_q <= gather_valid_q;
       node_phase_q <= gather_phase_q;
+      node_bank_q  <= gather_bank_q;
     end
   end
 
   assign node_valid_o = node_valid_q;
   assign node_phase_o = node_phase_q;
+  assign node_bank_o  = node_bank_q;
   assign node_x_o     = node_x_q;
 
   // checks
@@ -125,5 +139,7 @@ module nb_fsel
   `NB_ASSERT(phase_advances, fanout_more |=> fanout_valid_q && fanout_phase_q == $past(phase_next))
   `NB_ASSERT(phase_follows, fanout_valid_q && fanout_phase_q != '0 |-> $past(fanout_more))
   `NB_ASSERT(features_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(feature_q))
+  `NB_ASSERT(bank_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(fanout_bank_q))
+  `NB_ASSERT(fv_bank_known, fv_valid_i |-> !$isunknown(fv_bank_i))
 
 endmodule

@@ -23,26 +23,81 @@ module nb_tree
 );
 
   localparam int unsigned Depth = LatFsel + LatTree;
+  localparam int unsigned ReadStages = Depth - 1;
   localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
+
+  typedef logic [NumBanks-1:0][SlotCycles-1:0] record_en_t;
+
+  // model bus decode
+  // The row compares are registered so that each clock gate sees its enable straight from a
+  // flop, and the data is registered beside them. Rows reach the banks one cycle after the bus.
+  record_en_t [NumEngines-1:0] low_en_d;
+  record_en_t [NumEngines-1:0] high_en_d;
+  record_en_t [NumEngines-1:0] low_en_q;
+  record_en_t [NumEngines-1:0] high_en_q;
+  logic       [  NumBanks-1:0] bank_hit;
+  logic                        row_clk;
+  row_data_t                   row_data_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_hit
+    assign bank_hit[b] = model_wr_i.valid && model_wr_i.bank == bank_t'(b);
+  end
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_decode
+    for (genvar p = 0; p < SlotCycles; p++) begin : g_tree
+      localparam int unsigned Tree = p * NumEngines + e;
+      localparam row_addr_t LowRow = row_addr_t'(2 * Tree);
+      localparam row_addr_t HighRow = row_addr_t'(2 * Tree + 1);
+
+      for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+        assign low_en_d[e][b][p]  = bank_hit[b] && model_wr_i.row == LowRow;
+        assign high_en_d[e][b][p] = bank_hit[b] && model_wr_i.row == HighRow;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_en_q  <= '0;
+      high_en_q <= '0;
+    end else begin
+      low_en_q  <= low_en_d;
+      high_en_q <= high_en_d;
+    end
+  end
+
+  nb_clk_gate u_row_gate (
+      .clk_i,
+      .en_i     (model_wr_i.valid),
+      .test_en_i(1'b0),
+      .clk_o    (row_clk)
+  );
+
+  // row data is only read under a registered enable, so it needs no reset
+  always_ff @(posedge row_clk) begin
+    row_data_q <= model_wr_i.data;
+  end
 
   // engines
   logic   [NumEngines-1:0] engine_valid;
   phase_t [NumEngines-1:0] engine_phase;
+  bank_t  [NumEngines-1:0] engine_bank;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    nb_tree_engine #(
-        .NumEngines (NumEngines),
-        .EngineIndex(e)
-    ) u_engine (
+    nb_tree_engine u_engine (
         .clk_i,
         .rst_ni,
         .fv_valid_i,
+        .fv_bank_i    (fv_tag_i.bank),
         .fv_i,
-        .model_wr_i,
-        .leaf_valid_o(engine_valid[e]),
-        .leaf_phase_o(engine_phase[e]),
-        .leaf_o      (leaf_o[e]),
-        .class_o     (leaf_class_o[e])
+        .row_data_i   (row_data_q),
+        .row_low_en_i (low_en_q[e]),
+        .row_high_en_i(high_en_q[e]),
+        .leaf_valid_o (engine_valid[e]),
+        .leaf_phase_o (engine_phase[e]),
+        .leaf_bank_o  (engine_bank[e]),
+        .leaf_o       (leaf_o[e]),
+        .class_o      (leaf_class_o[e])
     );
   end
 
@@ -81,6 +136,25 @@ module nb_tree
   assign leaf_more       = leaf_valid_o && leaf_phase_o != LastPhase;
   assign leaf_phase_next = leaf_phase_o + phase_t'(1);
 
+  // a bank is in use while a slice of it sits in a stage that reads the records
+  logic [NumBanks-1:0] bank_written;
+  logic [NumBanks-1:0] bank_in_use;
+
+  always_comb begin
+    bank_written = '0;
+    bank_in_use  = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        bank_written[b] = bank_written[b] | (|{low_en_q[e][b], high_en_q[e][b]});
+      end
+    end
+    for (int k = 0; k < ReadStages; k++) begin
+      if (stage_valid_q[k]) begin
+        bank_in_use[stage_tag_q[k].bank] = 1'b1;
+      end
+    end
+  end
+
   `NB_ASSERT_INIT(trees_fold_evenly, NumTrees % SlotCycles == 0 && NumEngines >= 1)
   `NB_ASSERT_INIT(trees_fit_model, NumTrees <= ShadowTreeRows / 2)
   `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
@@ -94,5 +168,13 @@ module nb_tree
   `NB_ASSERT(tag_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_tag_o))
   `NB_ASSERT(engines_agree_valid, engine_valid == {NumEngines{leaf_valid_o}})
   `NB_ASSERT(engines_agree_phase, !leaf_valid_o || engine_phase == {NumEngines{leaf_phase_o}})
+  `NB_ASSERT(engines_agree_bank, !leaf_valid_o || engine_bank == {NumEngines{leaf_tag_o.bank}})
+  `NB_ASSERT(fv_bank_is_epoch, fv_valid_i |-> fv_tag_i.bank == fv_tag_i.epoch[0])
+  `NB_ASSERT(leaf_bank_is_epoch, leaf_valid_o |-> leaf_tag_o.bank == leaf_tag_o.epoch[0])
+  `NB_ASSERT_KNOWN(model_wr_valid_known, model_wr_i.valid)
+  `NB_ASSERT(model_wr_row_known, model_wr_i.valid |-> !$isunknown(model_wr_i.row))
+  `NB_ASSERT(model_wr_bank_known, model_wr_i.valid |-> !$isunknown(model_wr_i.bank))
+  `NB_ASSERT_ONEHOT0(one_record_written, {low_en_q, high_en_q})
+  `NB_ASSERT(bank_idle_when_written, (bank_written & bank_in_use) == '0)
 
 endmodule

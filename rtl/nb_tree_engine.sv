@@ -2,38 +2,38 @@
 
 module nb_tree_engine
   import nb_pkg::*;
-#(
-    parameter int unsigned NumEngines  = 32,
-    parameter int unsigned EngineIndex = 0
-) (
-    input  logic         clk_i,
+(
+    input  logic                                        clk_i,
     // disable iff samples the reset, which verilator takes for a synchronous use
     // verilator lint_off SYNCASYNCNET
-    input  logic         rst_ni,
+    input  logic                                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic         fv_valid_i,
-    input  feature_vec_t fv_i,
-    input  model_wr_t    model_wr_i,
-    output logic         leaf_valid_o,
-    output phase_t       leaf_phase_o,
-    output leaf_t        leaf_o,
-    output class_t       class_o
+    input  logic                                        fv_valid_i,
+    input  bank_t                                       fv_bank_i,
+    input  feature_vec_t                                fv_i,
+    input  row_data_t                                   row_data_i,
+    input  logic         [NumBanks-1:0][SlotCycles-1:0] row_low_en_i,
+    input  logic         [NumBanks-1:0][SlotCycles-1:0] row_high_en_i,
+    output logic                                        leaf_valid_o,
+    output phase_t                                      leaf_phase_o,
+    output bank_t                                       leaf_bank_o,
+    output leaf_t                                       leaf_o,
+    output class_t                                      class_o
 );
 
-  // tree records
-  feature_index_t [SlotCycles-1:0][GatherWidth-1:0] feature_index;
-  node_sel_t      [SlotCycles-1:0][   NumNodes-1:0] node_sel;
-  threshold_t     [SlotCycles-1:0][   NumNodes-1:0] threshold;
-  leaf_t          [SlotCycles-1:0][  NumLeaves-1:0] leaf;
-  class_t         [SlotCycles-1:0]                  class_tag;
+  // tree records of both banks
+  feature_index_t [NumBanks-1:0][SlotCycles-1:0][GatherWidth-1:0] feature_index;
+  node_sel_t      [NumBanks-1:0][SlotCycles-1:0][   NumNodes-1:0] node_sel;
+  threshold_t     [NumBanks-1:0][SlotCycles-1:0][   NumNodes-1:0] threshold;
+  leaf_t          [NumBanks-1:0][SlotCycles-1:0][  NumLeaves-1:0] leaf;
+  class_t         [NumBanks-1:0][SlotCycles-1:0]                  class_tag;
 
-  nb_tree_bank #(
-      .NumEngines (NumEngines),
-      .EngineIndex(EngineIndex)
-  ) u_bank (
+  nb_tree_bank u_bank (
       .clk_i,
       .rst_ni,
-      .model_wr_i,
+      .row_data_i,
+      .low_en_i       (row_low_en_i),
+      .high_en_i      (row_high_en_i),
       .feature_index_o(feature_index),
       .node_sel_o     (node_sel),
       .threshold_o    (threshold),
@@ -44,17 +44,20 @@ module nb_tree_engine
   // gather and node select
   logic                    node_valid;
   phase_t                  node_phase;
+  bank_t                   node_bank;
   feature_t [NumNodes-1:0] node_x;
 
   nb_fsel u_fsel (
       .clk_i,
       .rst_ni,
       .fv_valid_i,
+      .fv_bank_i,
       .fv_i,
       .feature_index_i(feature_index),
       .node_sel_i     (node_sel),
       .node_valid_o   (node_valid),
       .node_phase_o   (node_phase),
+      .node_bank_o    (node_bank),
       .node_x_o       (node_x)
   );
 
@@ -63,10 +66,11 @@ module nb_tree_engine
   logic   [NumNodes-1:0] go_left_q;
   logic                  compare_valid_q;
   phase_t                compare_phase_q;
+  bank_t                 compare_bank_q;
 
   always_comb begin
     for (int n = 0; n < NumNodes; n++) begin
-      go_left_d[n] = node_x[n] <= threshold[node_phase][n];
+      go_left_d[n] = node_x[n] <= threshold[node_bank][node_phase][n];
     end
   end
 
@@ -78,9 +82,11 @@ module nb_tree_engine
     if (!rst_ni) begin
       compare_valid_q <= 1'b0;
       compare_phase_q <= '0;
+      compare_bank_q  <= '0;
     end else begin
       compare_valid_q <= node_valid;
       compare_phase_q <= node_phase;
+      compare_bank_q  <= node_bank;
     end
   end
 
@@ -93,6 +99,7 @@ module nb_tree_engine
   class_t                 class_q;
   logic                   leaf_valid_q;
   phase_t                 leaf_phase_q;
+  bank_t                  leaf_bank_q;
 
   always_comb begin
     for (int m = 0; m < NumLeaves; m++) begin
@@ -111,37 +118,51 @@ module nb_tree_engine
   always_comb begin
     leaf_d = '0;
     for (int m = 0; m < NumLeaves; m++) begin
-      leaf_d = leaf_d | (leaf[compare_phase_q][m] & {LeafWidth{reached[m]}});
+      leaf_d = leaf_d | (leaf[compare_bank_q][compare_phase_q][m] & {LeafWidth{reached[m]}});
     end
   end
 
   always_ff @(posedge clk_i) begin
     leaf_q  <= leaf_d;
-    class_q <= class_tag[compare_phase_q];
+    class_q <= class_tag[compare_bank_q][compare_phase_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leaf_valid_q <= 1'b0;
       leaf_phase_q <= '0;
+      leaf_bank_q  <= '0;
     end else begin
       leaf_valid_q <= compare_valid_q;
       leaf_phase_q <= compare_phase_q;
+      leaf_bank_q  <= compare_bank_q;
     end
   end
 
   assign leaf_valid_o = leaf_valid_q;
   assign leaf_phase_o = leaf_phase_q;
+  assign leaf_bank_o  = leaf_bank_q;
   assign leaf_o       = leaf_q;
   assign class_o      = class_q;
 
   // checks
-  logic leaf_more;
+  logic                leaf_more;
+  logic [NumBanks-1:0] bank_written;
 
   assign leaf_more = leaf_valid_o && leaf_phase_o != phase_t'(SlotCycles - 1);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
+    assign bank_written[b] = |{row_low_en_i[b], row_high_en_i[b]};
+
+    `NB_ASSERT(bank_idle_when_written,
+               bank_written[b]
+               |=> !(node_valid && node_bank == bank_t'(b))
+               && !(compare_valid_q && compare_bank_q == bank_t'(b)))
+  end
 
   `NB_ASSERT(one_leaf_reached, compare_valid_q |-> $onehot(reached))
   `NB_ASSERT_KNOWN(leaf_valid_known, leaf_valid_o)
   `NB_ASSERT(leaf_phase_follows, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_more))
+  `NB_ASSERT(leaf_bank_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_bank_o))
 
 endmodule
