@@ -6,15 +6,26 @@ module tb_tree #(
 
   localparam int unsigned NumEngines = NumTrees / SlotCycles;
   localparam int unsigned Latency = LatFsel + LatTree;
+  localparam int unsigned ReadStages = Latency - 1;
+  localparam int unsigned NumSlices = NumBanks * SlotCycles;
+  localparam int unsigned NumFields = 5;
   localparam int unsigned RecordWords = TreeRecordWidth / 64;
   localparam int unsigned NumValues = 8;
-  localparam longint unsigned WatchdogCycles = 200_000;
+  localparam longint unsigned WatchdogCycles = 400_000;
 
   typedef enum int unsigned {
     ModeRandom,
     ModeEqual,
     ModeIndex
   } mode_e;
+
+  typedef enum int unsigned {
+    FieldIndex,
+    FieldNodeSel,
+    FieldThreshold,
+    FieldLeaf,
+    FieldClass
+  } field_e;
 
   typedef struct {
     longint unsigned cycle;
@@ -76,8 +87,8 @@ module tb_tree #(
     return int'(rand64() % longint'(limit));
   endfunction
 
-  // model kept by the testbench, as written to the bus
-  bit              [TreeRecordWidth-1:0] record               [ NumTrees];
+  // both banks of the model as written to the bus
+  bit              [TreeRecordWidth-1:0] record               [ NumBanks] [NumTrees];
   feature_t                              values               [NumValues];
   string                                 test_name;
   int unsigned                           errors = 0;
@@ -87,12 +98,20 @@ module tb_tree #(
   longint unsigned                       event_checks = 0;
   longint unsigned                       resets = 0;
   longint unsigned                       back_to_back = 0;
+  longint unsigned                       bank_changes = 0;
+  longint unsigned                       mixed_cycles = 0;
+  longint unsigned                       rows_in_flight = 0;
   longint unsigned                       equal_nodes = 0;
   longint unsigned                       edge_indices = 0;
   longint unsigned                       models = 0;
+  longint unsigned                       events_of_bank       [ NumBanks];
+  longint unsigned                       mix_total            [NumFields];
+  longint unsigned                       mix_seen             [NumFields];
+  bit                                    check_mix = 1'b0;
   bit              [      NumLeaves-1:0] leaves_reached = '0;
   expect_t                               pending              [        $];
   longint unsigned                       last_event_cycle = 0;
+  bank_t                                 last_event_bank = '0;
 
   function automatic void fail(string msg);
     $display("%%Error: cycle %0d: %s", cycle, msg);
@@ -145,6 +164,24 @@ module tb_tree #(
     return tree;
   endfunction
 
+  // Every slice of an engine gathers its own 8 features and has leaf codes and a class of its
+  // own, so a field taken from another phase or bank changes the result.
+  function automatic bit [TreeRecordWidth-1:0] make_distinct_record(
+      int unsigned engine, int unsigned bank, int unsigned phase);
+    tree_record_t tree;
+    int unsigned  slice;
+    tree  = tree_record_t'(make_record(ModeRandom));
+    slice = SlotCycles * bank + phase;
+    for (int g = 0; g < GatherWidth; g++) begin
+      tree.feature_index[g] = feature_index_t'(GatherWidth * slice + g + engine);
+    end
+    for (int m = 0; m < NumLeaves; m++) begin
+      tree.leaf[m] = leaf_t'(((engine % 16) << 8) | (slice << 5) | m);
+    end
+    tree.class_tag = class_t'(phase + 2 * bank + engine);
+    return tree;
+  endfunction
+
   function automatic feature_vec_t make_features(mode_e mode);
     feature_vec_t features;
     for (int j = 0; j < NumFeatures; j++) begin
@@ -157,37 +194,84 @@ module tb_tree #(
     return features;
   endfunction
 
+  // distinct values in a random order
+  function automatic feature_vec_t make_distinct_features();
+    feature_vec_t features;
+    int unsigned  offset;
+    offset = rand_below(1000);
+    for (int j = 0; j < NumFeatures; j++) begin
+      features[j] = feature_t'(1021 * j + offset);
+    end
+    for (int j = NumFeatures - 1; j > 0; j--) begin
+      int unsigned k;
+      feature_t    swap;
+      k           = rand_below(j + 1);
+      swap        = features[j];
+      features[j] = features[k];
+      features[k] = swap;
+    end
+    return features;
+  endfunction
+
+  // an event tag carries its bank as bit 0 of the epoch
+  function automatic tag_t make_tag(bank_t bank);
+    tag_t tag;
+    tag          = tag_t'({rand64(), rand64()});
+    tag.bank     = bank;
+    tag.epoch[0] = bank;
+    return tag;
+  endfunction
+
+  function automatic bit bank_pending(bank_t bank);
+    foreach (pending[i]) begin
+      if (pending[i].tag.bank == bank) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // drivers change the inputs just after a rising edge, like flop outputs, then wait for the next
-  task automatic idle(int unsigned count);
+  task automatic event_idle(int unsigned count);
     repeat (count) begin
-      fv_valid       <= 1'b0;
-      fv             <= feature_vec_t'({rand_row(), rand_row()});
-      fv_tag         <= tag_t'({rand64(), rand64()});
-      model_wr.valid <= 1'b0;
-      model_wr.row   <= row_addr_t'(rand64());
-      model_wr.data  <= rand_row();
+      fv_valid <= 1'b0;
+      fv       <= feature_vec_t'({rand_row(), rand_row()});
+      fv_tag   <= tag_t'({rand64(), rand64()});
       @(posedge clk);
     end
   endtask
 
-  task automatic write_row(row_addr_t row, row_data_t data);
-    fv_valid       <= 1'b0;
-    fv_tag         <= tag_t'({rand64(), rand64()});
-    model_wr.valid <= 1'b1;
-    model_wr.row   <= row;
-    model_wr.data  <= data;
+  task automatic bus_idle(int unsigned count);
+    repeat (count) begin
+      model_wr <= '{
+          valid: 1'b0,
+          bank: bank_t'(rand64()),
+          row: row_addr_t'(rand64()),
+          data: rand_row()
+      };
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic idle(int unsigned count);
+    fork
+      event_idle(count);
+      bus_idle(count);
+    join
+  endtask
+
+  task automatic write_row(bank_t bank, row_addr_t row, row_data_t data);
+    model_wr <= '{valid: 1'b1, bank: bank, row: row, data: data};
+    if (row < 2 * NumTrees) begin
+      if (bank_pending(bank)) fail("testbench writes a bank in use");
+      if (bank_pending(!bank)) rows_in_flight++;
+      record[bank][row/2][RowWidth*(row%2)+:RowWidth] = data;
+    end
     @(posedge clk);
   endtask
 
-  // rows in random order with idle cycles, and rows that no engine owns
-  task automatic write_model(mode_e mode, bit mixed);
+  // Rows go in random order with idle cycles, and rows that no engine owns go to either bank
+  // because the banks of the other units hold them.
+  task automatic write_records(bank_t bank, bit [TreeRecordWidth-1:0] next[NumTrees]);
     int unsigned order[$];
-    draw_values();
-    for (int t = 0; t < NumTrees; t++) begin
-      mode_e tree_mode;
-      tree_mode = mixed ? mode_e'(rand_below(3)) : mode;
-      record[t] = make_record(tree_mode);
-    end
     for (int r = 0; r < ShadowTreeRows; r++) begin
       order.push_back(r);
     end
@@ -203,25 +287,47 @@ module tb_tree #(
       order[j] = swap;
     end
     foreach (order[i]) begin
-      row_data_t data;
-      data = rand_row();
       if (order[i] < 2 * NumTrees) begin
-        data = record[order[i]/2][RowWidth*(order[i]%2)+:RowWidth];
+        write_row(bank, row_addr_t'(order[i]), next[order[i]/2][RowWidth*(order[i]%2)+:RowWidth]);
+      end else begin
+        write_row(bank_t'(rand64()), row_addr_t'(order[i]), rand_row());
       end
-      write_row(row_addr_t'(order[i]), data);
-      if (rand_below(16) == 0) idle(1 + rand_below(3));
+      if (rand_below(16) == 0) bus_idle(1 + rand_below(3));
     end
+    model_wr <= '{
+        valid: 1'b0,
+        bank: bank_t'(rand64()),
+        row: row_addr_t'(rand64()),
+        data: rand_row()
+    };
     models++;
   endtask
 
-  task automatic send_event(feature_vec_t features, int unsigned gap);
-    fv_valid       <= 1'b1;
-    fv             <= features;
-    fv_tag         <= tag_t'({rand64(), rand64()});
-    model_wr.valid <= 1'b0;
-    model_wr.data  <= rand_row();
+  task automatic write_model(bank_t bank, mode_e mode, bit mixed);
+    bit [TreeRecordWidth-1:0] next[NumTrees];
+    draw_values();
+    for (int t = 0; t < NumTrees; t++) begin
+      mode_e tree_mode;
+      tree_mode = mixed ? mode_e'(rand_below(3)) : mode;
+      next[t]   = make_record(tree_mode);
+    end
+    write_records(bank, next);
+  endtask
+
+  task automatic write_distinct_model(bank_t bank);
+    bit [TreeRecordWidth-1:0] next[NumTrees];
+    for (int t = 0; t < NumTrees; t++) begin
+      next[t] = make_distinct_record(t % NumEngines, bank, t / NumEngines);
+    end
+    write_records(bank, next);
+  endtask
+
+  task automatic send_event(bank_t bank, feature_vec_t features, int unsigned gap);
+    fv_valid <= 1'b1;
+    fv       <= features;
+    fv_tag   <= make_tag(bank);
     @(posedge clk);
-    if (gap > 1) idle(gap - 1);
+    event_idle(gap - 1);
   endtask
 
   // the model may be written from the cycle after the last leaves of the last event
@@ -230,17 +336,68 @@ module tb_tree #(
     idle(rand_below(3));
   endtask
 
-  task automatic burst(mode_e mode, int unsigned count, int unsigned gap_policy);
+  function automatic int unsigned draw_gap(int unsigned gap_policy);
+    case (gap_policy)
+      0: return SlotCycles;
+      1: return SlotCycles + 1 + rand_below(12);
+      default: return rand_below(2) == 0 ? SlotCycles : SlotCycles + 1 + rand_below(8);
+    endcase
+  endfunction
+
+  task automatic burst(bank_t bank, mode_e mode, int unsigned count, int unsigned gap_policy);
     for (int i = 0; i < count; i++) begin
-      int unsigned gap;
-      case (gap_policy)
-        0: gap = SlotCycles;
-        1: gap = SlotCycles + 1 + rand_below(12);
-        default: gap = rand_below(2) == 0 ? SlotCycles : SlotCycles + 1 + rand_below(8);
-      endcase
-      send_event(make_features(mode), gap);
+      send_event(bank, make_features(mode), draw_gap(gap_policy));
     end
   endtask
+
+  // bank policy 0 alternates, 1 draws each event's bank
+  task automatic mixed_burst(int unsigned count, int unsigned bank_policy, bit distinct,
+                             int unsigned gap_policy);
+    for (int i = 0; i < count; i++) begin
+      bank_t        bank;
+      feature_vec_t features;
+      bank     = bank_policy == 0 ? bank_t'(i % 2) : bank_t'(rand64());
+      features = distinct ? make_distinct_features() : make_features(ModeRandom);
+      send_event(bank, features, draw_gap(gap_policy));
+    end
+  endtask
+
+  // Each field of a slice is replaced by the same field of every other slice of the engine, as a
+  // wrong phase or bank select would do, and the reference model says whether the result moves.
+  function automatic void count_mix(feature_vec_t features, bank_t bank, int unsigned engine);
+    for (int p = 0; p < SlotCycles; p++) begin
+      tree_record_t own;
+      int           own_leaf;
+      int           own_class;
+      own       = tree_record_t'(record[bank][p*NumEngines+engine]);
+      own_leaf  = nbm_tree_leaf(own, features);
+      own_class = nbm_tree_class_of(own);
+      for (int s = 0; s < NumSlices; s++) begin
+        tree_record_t other;
+        if (s == SlotCycles * bank + p) continue;
+        other = tree_record_t'(record[s/SlotCycles][(s%SlotCycles)*NumEngines+engine]);
+        for (int f = 0; f < NumFields; f++) begin
+          tree_record_t mixed;
+          mixed = own;
+          case (field_e'(f))
+            FieldIndex: mixed.feature_index = other.feature_index;
+            FieldNodeSel: mixed.node_sel = other.node_sel;
+            FieldThreshold: mixed.threshold = other.threshold;
+            FieldLeaf: mixed.leaf = other.leaf;
+            default: mixed.class_tag = other.class_tag;
+          endcase
+          mix_total[f]++;
+          if (nbm_tree_leaf(
+                  mixed, features
+              ) != own_leaf || nbm_tree_class_of(
+                  mixed
+              ) != own_class) begin
+            mix_seen[f]++;
+          end
+        end
+      end
+    end
+  endfunction
 
   // expected leaves at the event's input cycle, from the reference model
   function automatic void expect_event(feature_vec_t features, tag_t tag);
@@ -253,11 +410,11 @@ module tb_tree #(
         tree_record_t tree;
         feature_t     x    [GatherWidth];
         t = p * NumEngines + e;
-        entry.leaf[p][e] = nbm_tree_leaf(record[t], features);
-        entry.class_tag[p][e] = nbm_tree_class_of(record[t]);
-        entry.leaf_index[p][e] = nbm_tree_leaf_index(record[t], features);
+        entry.leaf[p][e] = nbm_tree_leaf(record[tag.bank][t], features);
+        entry.class_tag[p][e] = nbm_tree_class_of(record[tag.bank][t]);
+        entry.leaf_index[p][e] = nbm_tree_leaf_index(record[tag.bank][t], features);
         leaves_reached[entry.leaf_index[p][e]%NumLeaves] = 1'b1;
-        tree = tree_record_t'(record[t]);
+        tree = tree_record_t'(record[tag.bank][t]);
         for (int g = 0; g < GatherWidth; g++) begin
           x[g] = features[tree.feature_index[g]];
           if (tree.feature_index[g] == '0 || tree.feature_index[g] == '1) edge_indices++;
@@ -267,10 +424,30 @@ module tb_tree #(
         end
       end
     end
-    if (events > 0 && cycle - last_event_cycle == SlotCycles) back_to_back++;
+    if (check_mix) begin
+      for (int e = 0; e < NumEngines; e++) count_mix(features, tag.bank, e);
+    end
+    if (events > 0 && cycle - last_event_cycle == SlotCycles) begin
+      back_to_back++;
+      if (tag.bank != last_event_bank) bank_changes++;
+    end
     last_event_cycle = cycle;
+    last_event_bank  = tag.bank;
+    events_of_bank[tag.bank]++;
     events++;
     pending.push_back(entry);
+  endfunction
+
+  // slices in the stages that read the records, from the input cycle on
+  function automatic void count_mixed_cycle();
+    bit [NumBanks-1:0] seen;
+    seen = '0;
+    foreach (pending[i]) begin
+      if (cycle > pending[i].cycle && cycle <= pending[i].cycle + ReadStages + SlotCycles - 1) begin
+        seen[pending[i].tag.bank] = 1'b1;
+      end
+    end
+    if (&seen) mixed_cycles++;
   endfunction
 
   // checker, sampled mid-cycle
@@ -287,7 +464,9 @@ module tb_tree #(
       end
       if (expected) begin
         int unsigned phase;
+        bank_t       bank;
         phase = int'(cycle - pending[0].cycle - Latency);
+        bank  = pending[0].tag.bank;
         if (leaf_phase !== phase_t'(phase)) begin
           fail($sformatf("leaf_phase_o is %0d, expected %0d", leaf_phase, phase));
         end
@@ -304,10 +483,11 @@ module tb_tree #(
           want_leaf  = pending[0].leaf[phase][e];
           want_class = pending[0].class_tag[phase][e];
           if (seen_leaf != want_leaf || seen_class != want_class) begin
-            $display("%%Error: event of cycle %0d, phase %0d, engine %0d, tree %0d, leaf index %0d",
-                     pending[0].cycle, phase, e, phase * NumEngines + e,
-                     pending[0].leaf_index[phase][e]);
-            $display("  record %h", record[phase*NumEngines+e]);
+            $display(
+                "%%Error: event of cycle %0d, bank %0d, phase %0d, engine %0d, tree %0d, leaf index %0d",
+                pending[0].cycle, bank, phase, e, phase * NumEngines + e,
+                pending[0].leaf_index[phase][e]);
+            $display("  record %h", record[bank][phase*NumEngines+e]);
             fail($sformatf(
                  "leaf %0d class %0d, expected leaf %0d class %0d",
                  seen_leaf,
@@ -326,6 +506,7 @@ module tb_tree #(
         end
       end
       if (fv_valid) expect_event(fv, fv_tag);
+      count_mixed_cycle();
     end
   end
 
@@ -338,8 +519,8 @@ module tb_tree #(
   // asserted mid-cycle, released on an edge so that the caller drives the first cycle after it
   task automatic reset_pulse(int unsigned length);
     #2 rst_n = 1'b0;
-    fv_valid       <= 1'b0;
-    model_wr.valid <= 1'b0;
+    fv_valid <= 1'b0;
+    model_wr <= '{valid: 1'b0, bank: '0, row: '0, data: '0};
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
     resets++;
@@ -348,6 +529,52 @@ module tb_tree #(
   task automatic require(string name, longint unsigned count, longint unsigned minimum);
     $display("%s: %0d", name, count);
     if (count < minimum) fail($sformatf("%s is %0d, below %0d", name, count, minimum));
+  endtask
+
+  // every engine holds 8 different records across its two banks
+  task automatic require_distinct_slices();
+    longint unsigned same;
+    same = 0;
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int r = s + 1; r < NumSlices; r++) begin
+          tree_record_t one;
+          tree_record_t two;
+          one = tree_record_t'(record[s/SlotCycles][(s%SlotCycles)*NumEngines+e]);
+          two = tree_record_t'(record[r/SlotCycles][(r%SlotCycles)*NumEngines+e]);
+          if (one.leaf == two.leaf) same++;
+        end
+      end
+    end
+    $display("slice pairs with equal leaves: %0d", same);
+    if (same != 0) fail("an engine holds two slices with the same leaves");
+  endtask
+
+  // Events of the active bank run while the other bank is written. When the write ends the
+  // events move to the new bank, and the writer waits for the last event of the old bank to leave
+  // before it writes that bank.
+  task automatic swap_rounds(int unsigned rounds);
+    bank_t active;
+    active = '0;
+    write_model(active, ModeRandom, 1'b1);
+    for (int k = 0; k < rounds; k++) begin
+      bit written;
+      written = 1'b0;
+      fork
+        begin
+          while (!written) begin
+            send_event(active, make_features(ModeRandom), draw_gap(k % 2 == 0 ? 0 : 2));
+          end
+        end
+        begin
+          while (bank_pending(!active)) bus_idle(1);
+          write_model(!active, ModeRandom, 1'b1);
+          written = 1'b1;
+        end
+      join
+      active = !active;
+    end
+    burst(active, ModeRandom, 20, 0);
   endtask
 
   initial begin
@@ -359,6 +586,11 @@ module tb_tree #(
     rng_state = seed | 1;
     nbm_init(int'(BuildObject), int'(NumTrees));
     $display("test %s, %0d trees, seed %0d", test_name, NumTrees, seed);
+    foreach (events_of_bank[b]) events_of_bank[b] = 0;
+    foreach (mix_total[f]) begin
+      mix_total[f] = 0;
+      mix_seen[f]  = 0;
+    end
 
     @(posedge clk);
     idle(3);
@@ -368,8 +600,8 @@ module tb_tree #(
     case (test_name)
       "full_rate": begin
         for (int k = 0; k < 4; k++) begin
-          write_model(ModeRandom, 1'b1);
-          burst(ModeRandom, 40, 0);
+          write_model(bank_t'(k % 2), ModeRandom, 1'b1);
+          burst(bank_t'(k % 2), ModeRandom, 40, 0);
           drain();
         end
         require("back-to-back events", back_to_back, 100);
@@ -377,8 +609,8 @@ module tb_tree #(
       end
       "gaps": begin
         for (int k = 0; k < 4; k++) begin
-          write_model(ModeRandom, 1'b1);
-          burst(ModeRandom, 30, k % 2 + 1);
+          write_model(bank_t'(k % 2), ModeRandom, 1'b1);
+          burst(bank_t'(k % 2), ModeRandom, 30, k % 2 + 1);
           drain();
         end
         require("back-to-back events", back_to_back, 10);
@@ -386,37 +618,82 @@ module tb_tree #(
       end
       "equal": begin
         for (int k = 0; k < 4; k++) begin
-          write_model(ModeEqual, 1'b0);
-          burst(ModeEqual, 30, 2);
+          write_model(bank_t'(k % 2), ModeEqual, 1'b0);
+          burst(bank_t'(k % 2), ModeEqual, 30, 2);
           drain();
         end
         require("nodes with the feature equal to the threshold", equal_nodes, 1000);
       end
       "index": begin
         for (int k = 0; k < 4; k++) begin
-          write_model(ModeIndex, 1'b0);
-          burst(ModeRandom, 30, 2);
+          write_model(bank_t'(k % 2), ModeIndex, 1'b0);
+          burst(bank_t'(k % 2), ModeRandom, 30, 2);
           drain();
         end
         require("gathers from feature 0 or 63", edge_indices, 1000);
       end
       "reset": begin
-        write_model(ModeRandom, 1'b1);
+        write_model(1'b0, ModeRandom, 1'b1);
         for (int k = 0; k < 3; k++) begin
           fork
-            burst(ModeRandom, 40, 2);
+            burst(bank_t'(k % 2), ModeRandom, 40, 2);
             begin
               repeat (20 + rand_below(30)) @(posedge clk);
               reset_pulse(1 + rand_below(4));
             end
           join_any
           disable fork;
+          fv_valid <= 1'b0;
           // a model write and then an event right after reset
-          write_model(ModeRandom, 1'b1);
-          burst(ModeRandom, 10, 0);
+          write_model(bank_t'((k + 1) % 2), ModeRandom, 1'b1);
+          burst(bank_t'((k + 1) % 2), ModeRandom, 10, 0);
           drain();
         end
         require("resets in traffic", resets, 3);
+      end
+      "banks": begin
+        for (int k = 0; k < 3; k++) begin
+          write_model(1'b0, ModeRandom, 1'b1);
+          write_model(1'b1, ModeRandom, 1'b1);
+          require_distinct_slices();
+          mixed_burst(40, 0, 1'b0, 0);
+          mixed_burst(40, 1, 1'b0, 2);
+          drain();
+        end
+        require("back-to-back events with a bank change", bank_changes, 100);
+        require("cycles with both banks in the engines", mixed_cycles, 300);
+        require("leaf indices reached", $countones(leaves_reached), NumLeaves);
+      end
+      "write_inactive": begin
+        swap_rounds(6);
+        require("tree rows written with events of the other bank in flight", rows_in_flight,
+                6 * NumTrees);
+        require("events of bank 0", events_of_bank[0], 100);
+        require("events of bank 1", events_of_bank[1], 100);
+      end
+      "phase_distinct": begin
+        check_mix = 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          write_distinct_model(1'b0);
+          write_distinct_model(1'b1);
+          require_distinct_slices();
+          mixed_burst(40, 0, 1'b1, 0);
+          mixed_burst(20, 1, 1'b1, 2);
+          drain();
+        end
+        require("back-to-back events with a bank change", bank_changes, 60);
+        require("cycles with both banks in the engines", mixed_cycles, 200);
+        for (int f = 0; f < NumFields; f++) begin
+          field_e field;
+          field = field_e'(f);
+          $display("%s of another slice: %0d of %0d results change", field.name(), mix_seen[f],
+                   mix_total[f]);
+          if (2 * mix_seen[f] < mix_total[f]) begin
+            fail($sformatf("%s of another slice changes too few results", field.name()));
+          end
+        end
+        require("results changed by the leaves of another slice", mix_seen[FieldLeaf],
+                mix_total[FieldLeaf]);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
