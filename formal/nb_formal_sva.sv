@@ -107,7 +107,7 @@ module nb_ttc_sva
 
 endmodule
 
-// phase of a fold stage, Stage cycles after the feature vector
+// phase and bank of a fold stage, Stage cycles after the feature vector
 module nb_fold_stage_sva
   import nb_pkg::*;
 #(
@@ -117,19 +117,23 @@ module nb_fold_stage_sva
     input logic   clk_i,
     input logic   rst_ni,
     input logic   fv_valid_i,
+    input bank_t  fv_bank_i,
     input tag_t   fv_tag_i,
     input logic   stage_valid_i,
     input phase_t stage_phase_i,
+    input bank_t  stage_bank_i,
     input tag_t   stage_tag_i
 );
 
   localparam int unsigned Window = Stage + SlotCycles;
 
-  logic [Window-1:1] accept_q;
-  tag_t [Window-1:1] tag_q;
-  logic              in_fold;
-  phase_t            fold_phase;
-  tag_t              fold_tag;
+  logic  [Window-1:1] accept_q;
+  bank_t [Window-1:1] bank_q;
+  tag_t  [Window-1:1] tag_q;
+  logic               in_fold;
+  phase_t             fold_phase;
+  bank_t              fold_bank;
+  tag_t               fold_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,17 +144,20 @@ module nb_fold_stage_sva
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q <= {tag_q[Window-2:1], fv_tag_i};
+    bank_q <= {bank_q[Window-2:1], fv_bank_i};
+    tag_q  <= {tag_q[Window-2:1], fv_tag_i};
   end
 
   always_comb begin
     in_fold    = 1'b0;
     fold_phase = '0;
+    fold_bank  = '0;
     fold_tag   = '0;
     for (int p = 0; p < SlotCycles; p++) begin
       if (accept_q[Stage+p]) begin
         in_fold    = 1'b1;
         fold_phase = phase_t'(p);
+        fold_bank  = bank_q[Stage+p];
         fold_tag   = tag_q[Stage+p];
       end
     end
@@ -158,34 +165,83 @@ module nb_fold_stage_sva
 
   `NB_ASSERT(FoldStageValid, stage_valid_i == in_fold)
   `NB_ASSERT(FoldStagePhase, in_fold |-> stage_phase_i == fold_phase)
+  `NB_ASSERT(FoldStageBank, in_fold |-> stage_bank_i == fold_bank)
   `NB_ASSERT(FoldStageTag, in_fold && CheckTag |-> stage_tag_i == fold_tag)
+
+endmodule
+
+// row decode of the model write bus, bound into nb_tree
+module nb_tree_decode_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumTrees = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input model_wr_t model_wr_i,
+    input logic [NumTrees/SlotCycles-1:0][NumBanks-1:0][SlotCycles-1:0] low_en_q,
+    input logic [NumTrees/SlotCycles-1:0][NumBanks-1:0][SlotCycles-1:0] high_en_q,
+    input row_data_t row_data_q
+);
+
+  localparam int unsigned NumEngines = NumTrees / SlotCycles;
+
+  logic [NumEngines-1:0][NumBanks-1:0][SlotCycles-1:0] low_expect_d;
+  logic [NumEngines-1:0][NumBanks-1:0][SlotCycles-1:0] high_expect_d;
+  logic [NumEngines-1:0][NumBanks-1:0][SlotCycles-1:0] low_expect_q;
+  logic [NumEngines-1:0][NumBanks-1:0][SlotCycles-1:0] high_expect_q;
+
+  // row 2t and 2t+1 of a bank go to engine t mod E, phase t / E of that bank
+  always_comb begin
+    low_expect_d  = '0;
+    high_expect_d = '0;
+    for (int t = 0; t < NumTrees; t++) begin
+      if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(2 * t))) begin
+        low_expect_d[t%NumEngines][model_wr_i.bank][t/NumEngines] = 1'b1;
+      end
+      if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(2 * t + 1))) begin
+        high_expect_d[t%NumEngines][model_wr_i.bank][t/NumEngines] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_expect_q  <= '0;
+      high_expect_q <= '0;
+    end else begin
+      low_expect_q  <= low_expect_d;
+      high_expect_q <= high_expect_d;
+    end
+  end
+
+  `NB_ASSERT(RowsToOwnTree, (low_en_q == low_expect_q) && (high_en_q == high_expect_q))
+  `NB_ASSERT(RowDataFollows, model_wr_i.valid |=> row_data_q == $past(model_wr_i.data))
 
 endmodule
 
 // row capture of each bank slot, bound into nb_tree_bank
 module nb_tree_bank_sva
   import nb_pkg::*;
-#(
-    parameter int unsigned NumEngines  = 32,
-    parameter int unsigned EngineIndex = 0
-) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input model_wr_t                                 model_wr_i,
-    input leaf_t     [SlotCycles-1:0][NumLeaves-1:0] leaf_o,
-    input class_t    [SlotCycles-1:0]                class_o
+(
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input row_data_t                                               row_data_i,
+    input logic      [NumBanks-1:0][SlotCycles-1:0]                high_en_i,
+    input leaf_t     [NumBanks-1:0][SlotCycles-1:0][NumLeaves-1:0] leaf_o,
+    input class_t    [NumBanks-1:0][SlotCycles-1:0]                class_o
 );
 
-  for (genvar p = 0; p < SlotCycles; p++) begin : g_slot
-    localparam row_addr_t HighRow = row_addr_t'(2 * (p * NumEngines + EngineIndex) + 1);
+  tree_record_t written;
 
-    tree_record_t written;
+  assign written = tree_from_rows('0, row_data_i);
 
-    assign written = tree_from_rows('0, model_wr_i.data);
-
-    `NB_ASSERT(BankTakesOwnTree, model_wr_i.valid && (model_wr_i.row == HighRow)
-                                 |=> (leaf_o[p] == $past(written.leaf))
-                                 && (class_o[p] == $past(written.class_tag)))
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    for (genvar p = 0; p < SlotCycles; p++) begin : g_slot
+      `NB_ASSERT(BankTakesRow, high_en_i[b][p]
+                               |=> (leaf_o[b][p] == $past(written.leaf))
+                               && (class_o[b][p] == $past(written.class_tag)))
+    end
   end
 
 endmodule
@@ -223,10 +279,23 @@ bind nb_tree nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i    (fv_tag_i.bank),
     .fv_tag_i,
     .stage_valid_i(leaf_valid_o),
     .stage_phase_i(leaf_phase_o),
+    .stage_bank_i (leaf_tag_o.bank),
     .stage_tag_i  (leaf_tag_o)
+);
+
+bind nb_tree nb_tree_decode_sva #(
+    .NumTrees(NumTrees)
+) u_decode_sva (
+    .clk_i,
+    .rst_ni,
+    .model_wr_i,
+    .low_en_q,
+    .high_en_q,
+    .row_data_q
 );
 
 bind nb_fsel nb_fold_stage_sva #(
@@ -235,9 +304,11 @@ bind nb_fsel nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i,
     .fv_tag_i     ('0),
     .stage_valid_i(fanout_valid_q),
     .stage_phase_i(fanout_phase_q),
+    .stage_bank_i (fanout_bank_q),
     .stage_tag_i  ('0)
 );
 
@@ -247,9 +318,11 @@ bind nb_fsel nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i,
     .fv_tag_i     ('0),
     .stage_valid_i(gather_valid_q),
     .stage_phase_i(gather_phase_q),
+    .stage_bank_i (gather_bank_q),
     .stage_tag_i  ('0)
 );
 
@@ -259,9 +332,11 @@ bind nb_fsel nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i,
     .fv_tag_i     ('0),
     .stage_valid_i(node_valid_q),
     .stage_phase_i(node_phase_q),
+    .stage_bank_i (node_bank_q),
     .stage_tag_i  ('0)
 );
 
@@ -271,9 +346,11 @@ bind nb_tree_engine nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i,
     .fv_tag_i     ('0),
     .stage_valid_i(compare_valid_q),
     .stage_phase_i(compare_phase_q),
+    .stage_bank_i (compare_bank_q),
     .stage_tag_i  ('0)
 );
 
@@ -283,19 +360,19 @@ bind nb_tree_engine nb_fold_stage_sva #(
     .clk_i,
     .rst_ni,
     .fv_valid_i,
+    .fv_bank_i,
     .fv_tag_i     ('0),
     .stage_valid_i(leaf_valid_o),
     .stage_phase_i(leaf_phase_o),
+    .stage_bank_i (leaf_bank_o),
     .stage_tag_i  ('0)
 );
 
-bind nb_tree_bank nb_tree_bank_sva #(
-    .NumEngines (NumEngines),
-    .EngineIndex(EngineIndex)
-) u_bank_sva (
+bind nb_tree_bank nb_tree_bank_sva u_bank_sva (
     .clk_i,
     .rst_ni,
-    .model_wr_i,
+    .row_data_i,
+    .high_en_i,
     .leaf_o,
     .class_o
 );

@@ -76,18 +76,101 @@ module nb_tree_fv
   end
 
 `ifdef FV_TREE_LEAF
-  // every tree record carries a leaf code and class of its own tree number
-  for (genvar t = 0; t < NumTrees; t++) begin : g_code
-    tree_record_t high_record;
+  // every tree record carries a leaf code and class of its own tree number and bank
+  function automatic leaf_t leaf_code(int unsigned tree, int unsigned bank);
+    return LeafWidth'(2 * tree + bank + 1);
+  endfunction
 
-    assign high_record = tree_from_rows('0, model_wr.data);
+  function automatic class_t class_code(int unsigned tree, int unsigned bank);
+    return class_t'(tree + bank);
+  endfunction
+
+  tree_record_t high_record;
+
+  assign high_record = tree_from_rows('0, model_wr.data);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_code_bank
+    for (genvar t = 0; t < NumTrees; t++) begin : g_code
+      always_comb begin
+        if (model_wr.valid && (model_wr.bank == bank_t'(b)) &&
+            (model_wr.row == row_addr_t'(2 * t + 1))) begin
+          for (int m = 0; m < NumLeaves; m++) begin
+            assume (high_record.leaf[m] == leaf_code(t, b));
+          end
+          assume_class_code : assume (high_record.class_tag == class_code(t, b));
+        end
+      end
+    end
+  end
+
+  // high rows seen on the bus, in the bank flops one cycle later, and at the leaf register
+  logic [NumBanks-1:0][NumTrees-1:0] written_q;
+  logic [NumBanks-1:0][NumTrees-1:0] stored_q;
+  logic [NumBanks-1:0][NumTrees-1:0] selected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q  <= '0;
+      stored_q   <= '0;
+      selected_q <= '0;
+    end else begin
+      stored_q   <= written_q;
+      selected_q <= stored_q;
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int t = 0; t < NumTrees; t++) begin
+          if (model_wr.valid && (model_wr.bank == bank_t'(b)) &&
+              (model_wr.row == row_addr_t'(2 * t + 1))) begin
+            written_q[b][t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The row register in front of the banks holds the code of the row it writes, and a row seen
+  // on the bus but not yet in the bank waits in that register. Both keep the proof inductive.
+  tree_record_t row_record;
+
+  assign row_record = tree_from_rows('0, u_tree.row_data_q);
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_leaf_check
+    logic   leaf_valid_e;
+    phase_t leaf_phase_e;
+    bank_t  leaf_bank_e;
+
+    assign leaf_valid_e = u_tree.g_engine[e].u_engine.leaf_valid_o;
+    assign leaf_phase_e = u_tree.g_engine[e].u_engine.leaf_phase_o;
+    assign leaf_bank_e  = u_tree.g_engine[e].u_engine.leaf_bank_o;
 
     always_comb begin
-      if (model_wr.valid && (model_wr.row == row_addr_t'(2 * t + 1))) begin
-        for (int m = 0; m < NumLeaves; m++) begin
-          assume (high_record.leaf[m] == LeafWidth'(t + 1));
+      if (rst_n) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          for (int p = 0; p < SlotCycles; p++) begin
+            if (u_tree.high_en_q[e][b][p]) begin
+              for (int m = 0; m < NumLeaves; m++) begin
+                assert (row_record.leaf[m] == leaf_code(p * NumEngines + e, b));
+              end
+              assert (row_record.class_tag == class_code(p * NumEngines + e, b));
+            end
+            if (written_q[b][p*NumEngines+e] && !stored_q[b][p*NumEngines+e]) begin
+              assert (u_tree.high_en_q[e][b][p]);
+            end
+            if (stored_q[b][p*NumEngines+e]) begin
+              for (int m = 0; m < NumLeaves; m++) begin
+                assert (u_tree.g_engine[e].u_engine.leaf[b][p][m] ==
+                        leaf_code(p * NumEngines + e, b));
+              end
+              assert (u_tree.g_engine[e].u_engine.class_tag[b][p] ==
+                      class_code(p * NumEngines + e, b));
+            end
+          end
         end
-        assume_class_code : assume (high_record.class_tag == class_t'(t));
+        if (leaf_valid_e && selected_q[leaf_bank_e][leaf_phase_e*NumEngines+e]) begin
+          leaf_from_tree : assert (leaf[e] == leaf_code(leaf_phase_e * NumEngines + e,
+                                                        leaf_bank_e));
+          class_from_tree : assert (leaf_class[e] == class_code(leaf_phase_e * NumEngines + e,
+                                                                leaf_bank_e));
+        end
       end
     end
   end
