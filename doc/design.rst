@@ -83,12 +83,29 @@ Folded tree array
 
 Engine ``e`` of ``E = NumTrees / 4`` evaluates tree ``p E + e`` in phase
 ``p`` of an event. A new event enters in phase 0 and occupies the array
-for exactly 4 cycles. Up to 4 trees are in flight in an engine at once,
-so the phase index travels with the data and every stage selects its own
-fields by the phase it holds. The feature vector is registered and
-replicated before the gathers because each feature bit fans out to every
-engine. Each engine holds its 4 tree records in flops written through the
-clock gate wrapper, one gated clock per record half.
+for exactly 4 cycles. The feature vector is registered and replicated
+before the gathers because each feature bit fans out to every engine.
+
+Each engine holds its 4 tree records in two banks of flops, bank 0 and
+bank 1, written through the clock gate wrapper with one gated clock per
+record half. The bank flops have no reset. Up to 4 trees are in flight in
+an engine at once, and back-to-back events read with different active
+banks put slices of both banks in the engine together. The bank of the
+event (from its tag) therefore travels with the data beside the phase,
+and every stage selects its own fields (gather indices, node selects,
+thresholds, leaves and class tag) with an 8:1 select by the bank and
+phase of the slice it holds.
+
+``nb_tree_engine`` takes no parameters, so one hardened engine can serve
+every instance. ``nb_tree`` decodes the model write bus into write enables
+for each engine, one per bank, tree and record half, and registers them
+together with the 512 data bits, so every clock gate takes its enable
+straight from a flop. A row therefore reaches its bank one cycle after it
+is on the bus. This register stage is outside the event path and leaves
+the latency of the array unchanged. Assertions check that the enables are
+one-hot, that the bank of an event equals bit 0 of its epoch, and that no
+record is written into a bank while a slice of that bank is in a stage
+that reads the records.
 
 Accumulation
 ------------

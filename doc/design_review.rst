@@ -38,7 +38,7 @@ the finding in this repository.
    * - One phase mux per engine gives later stages the fields of the wrong tree.
      - medium
      - The phase travels with the data and each stage selects its own fields.
-     - ``unit/tree:full_rate``, the ``tree leaf_8`` proof of ``make formal``
+     - ``unit/tree:full_rate``, ``unit/tree:phase_distinct``, ``unit/tree:banks``, the ``tree leaf_8`` proof of ``make formal``
    * - The 32-input phase sum and the accumulate need 2.5 to 2.7 ns in too few cycles.
      - high
      - The phase sum leaves its stage in carry-save form.

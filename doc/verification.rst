@@ -45,9 +45,12 @@ Bench                  What it checks
 ``unit/feat``          delta-phi -2,048 and 2,047, deltaR squared and HT saturation,
                        HT threshold equality, phi on the quadrant edges, missing HT
                        saturation, table writes, random events at full rate, tower
-``unit/tree``,         4 distinct trees per engine at 8, 32 and 128 trees, features
-``unit/tree32``,       equal to thresholds, indices 0 and 63, models written between
-``unit/tree128``       events, full rate and gaps, reset
+``unit/tree``,         4 distinct trees per engine in each of the two banks at 8, 32
+``unit/tree32``,       and 128 trees, back-to-back events alternating banks, the
+``unit/tree128``       inactive bank written while events of the active bank are in
+                       flight, phase-distinct trees in both banks with a check that a
+                       field of another slice would change the result, features equal
+                       to thresholds, indices 0 and 63, full rate and gaps, reset
 ``unit/acc``,          saturation at both ends, the mixed-sign review case, random
 ``unit/acc_twr``       leaves, both builds
 ``unit/dec``           prescales 0, 1, 2 and 2^24-1, prescale writes, mask and veto,
@@ -84,20 +87,26 @@ to the product by ``dv/mutants/prove_equivalent.sh``, which runs eqy on
 the unit (or the module named in the list) with the fault applied, in
 every run. At most two survivors may be waived, each with its reason.
 
-=====  ===========================================================  ============
+=====  ===========================================================  =============
 Row    Outcome                                                      Evidence
-=====  ===========================================================  ============
-12     survives; waived (the fault is unobservable while             reason in
-       ``CTRL.ENABLE`` is 0 after reset)                             ``waived.tsv``
-16     removed: the faulty line indexes object 16, which does not    slang refuses
-       exist, and the project's elaboration refuses it               the copy
-18     survives; equivalent on ``nb_tree_engine`` (spare bit)        eqy
-22     survives; equivalent (``2'b1`` equals ``1'b1``)               eqy
-23     survives; equivalent (the narrower cast holds the phase)      eqy
-25     survived the first run; ``unit/csr:ext`` was added and        test
+=====  ===========================================================  =============
+7, 18  removed: their lines in ``nb_tree_bank`` are gone, because   line gone
+       the row decode moved to ``nb_tree`` with the second bank
+12     survives; waived (the fault is unobservable while            reason in
+       ``CTRL.ENABLE`` is 0 after reset)                            ``waived.tsv``
+16     removed: the faulty line indexes object 16, which does not   slang refuses
+       exist, and the project's elaboration refuses it              the copy
+22     survives; equivalent (``2'b1`` equals ``1'b1``)              eqy
+23     survives; equivalent (the narrower cast holds the phase)     eqy
+25     survived the first run; ``unit/csr:ext`` was added and       test
        kills it
-30     survives; equivalent at 8 trees (out-of-range iteration)      eqy
-=====  ===========================================================  ============
+30     survives; equivalent at 8 trees (out-of-range iteration)     eqy
+32     removed: the faulty line instantiates an engine beyond the   slang refuses
+       enable arrays, and the project's elaboration refuses it      the copy
+=====  ===========================================================  =============
+
+Rows 31 to 33 were drawn for the tree unit after rows 7 and 18 left the
+table.
 
 Every other row is killed by a test of its unit bench.
 

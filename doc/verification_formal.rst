@@ -38,9 +38,10 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
                                                For the leaf proof, each model row
-                                               ``2t+1`` carries leaves equal to
-                                               ``t + 1`` and class tag ``t mod 4``, and
-                                               the node decisions are cut.
+                                               ``2t+1`` written to bank ``b`` carries
+                                               leaves equal to ``2t + b + 1`` and class
+                                               tag ``(t + b) mod 4``, and the node
+                                               decisions are cut.
 ================  ===========================  =========================================
 
 The core checks are bound into ``nb_core`` and count from the cycle in
@@ -73,10 +74,12 @@ nb_dec_delay delay         With ``OUT_DELAY`` = d, a record leaves exactly d cyc
                            it entered, with its data, and nothing else leaves.
 nb_tree fold               Every feature vector gives ``leaf_valid_o`` on 4 consecutive
                            cycles, 5 to 8 cycles later, with phases 0 to 3 and its own tag.
-                           The valid and phase of every fold stage of ``nb_fsel`` and of
-                           every engine follow the same rule.
-nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` come from tree
-                           ``p * E + e``, with E = ``NUM_TREES / 4``.
+                           The valid, phase and bank of every fold stage of ``nb_fsel`` and
+                           of every engine follow the same rule, with the bank of the
+                           feature vector.
+nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` of a slice of
+                           bank ``b`` come from tree ``p * E + e`` of bank ``b``, with E =
+                           ``NUM_TREES / 4``.
 =========================  ================================================================
 
 The slots proof together with the order proof gives decisions in
@@ -86,8 +89,10 @@ register stage around it in ``nb_dec`` is not part of any proof.
 Results
 -------
 
-Measured with ``formal/run.sh``, which ``make formal`` calls, running two proofs at a
-time, in 105 s in all.
+The ``nb_core``, ``nb_ttc`` and ``nb_dec_delay`` rows were measured with
+``formal/run.sh``, which ``make formal`` calls, running two proofs at a
+time. The ``nb_tree`` rows were measured later, as described below the
+table.
 
 ===================  ================  ============================  ========  ======
 Proof                Engine            Depth                         Time (s)  Result
@@ -100,16 +105,19 @@ nb_core order_twr    abc pdr           unbounded                     10        p
 nb_core epoch_twr    abc pdr           unbounded                     18        pass
 nb_ttc slots         smtbmc bitwuzla   k-induction, depth 8          5         pass
 nb_dec_delay delay   smtbmc yices      k-induction, depth 4          1         pass
-nb_tree fold_4       abc pdr           unbounded                     29        pass
-nb_tree fold_8       abc pdr           unbounded                     38        pass
-nb_tree leaf_8       smtbmc bitwuzla   k-induction, depth 20 steps   28        pass
+nb_tree fold_4       abc pdr           unbounded                     59        pass
+nb_tree fold_8       abc pdr           unbounded                     178       pass
+nb_tree leaf_8       smtbmc bitwuzla   k-induction, depth 20 steps   109       pass
 ===================  ================  ============================  ========  ======
 
-The tree harness runs with two solver steps per clock cycle because the
-bank and fan-out registers sit behind clock gates, so the leaf proof
-depth of 20 steps is 10 cycles. The slots and delay proofs carry helper
-assertions on the internal state (the crossings ahead of the current slot,
-and the entry of one watched record), which are proved with the rest.
+The ``nb_tree`` rows were measured one task at a time through ``sby``
+with ``formal/nb_tree.sby``, on a loaded machine. The tree harness runs
+with two solver steps per clock cycle because the bank and fan-out
+registers sit behind clock gates, so the leaf proof depth of 20 steps is
+10 cycles. The leaf, slots and delay proofs carry helper assertions on
+the internal state (the bank flops and the row register in front of
+them, the crossings ahead of the current slot, and the entry of one
+watched record), which are proved with the rest.
 
 Concurrent forms
 ----------------
@@ -122,9 +130,10 @@ top-level bench with them bound in and runs the tree tests ``full_rate``
 and ``gaps`` and the top-level tests ``uc1`` and ``uc2``, all of which
 passed. The leaf
 proof has no direct concurrent form, because its leaf codes are a formal
-assumption. In simulation the bank assertion checks that a row lands in
-the slot of its own tree, and the tree unit bench compares every leaf with
-the reference model.
+assumption. In simulation the decode assertion checks that each row of
+each bank enables the record half of its own tree, the bank assertion
+checks that the record takes the row, and the tree unit bench compares
+every leaf with the reference model.
 
 Limits
 ------
