@@ -16,7 +16,7 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr clean help
+.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
 all: lint elab test
 
 # the test command of the README
@@ -31,6 +31,7 @@ help:
 	@echo "make coverage  line and branch coverage over every test"
 	@echo "make synth  full-size synthesis (outside CI)"
 	@echo "make pnr    place and route by unit (outside CI)"
+	@echo "make gate   gate-level runs of the object build at 8 trees (outside CI)"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -76,6 +77,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+gate:
+	$(MAKE) -C syn gate
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -23,11 +23,10 @@ ENGINE := nb_tree_engine
 ENGINE_BUILDS := nb_tree $(TOPS)
 
 # size of the gate-level check
-GATE_PARAMS := NumTrees 8
+GATE_TREES := 8
 
 UNIT ?=
 PARAMS ?=
-empty :=
 RESULTS = $(WORK)/results/asap7
 
 ORFS = cd $(WORK) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -50,9 +49,16 @@ synth-engine:
 	$(MAKE) --no-print-directory synth-unit UNIT=$(ENGINE) PARAMS=
 	$(MAKE) --no-print-directory abstract-engine UNIT=$(ENGINE) PARAMS=
 
+# the abstract is rewritten only after a new floorplan, so that the builds
+# around the engine are not synthesized again for nothing
+ENGINE_RESULTS := $(RESULTS)/$(ENGINE)/base
+
 abstract-engine: check-unit
 	$(ORFS) floorplan
-	$(ORFS) do-generate_abstract ABSTRACT_SOURCE=2_floorplan
+	@if [ ! -e $(ENGINE_RESULTS)/$(ENGINE)_WC.lib ] || \
+	    [ $(ENGINE_RESULTS)/2_floorplan.odb -nt $(ENGINE_RESULTS)/$(ENGINE)_WC.lib ]; then \
+	  $(ORFS) do-generate_abstract ABSTRACT_SOURCE=2_floorplan; \
+	fi
 
 pnr:
 	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) PARAMS='$(pnr_params_$(unit))' &&) true
@@ -76,9 +82,9 @@ pnr-unit: check-unit
 # gate-level check of the object build at a reduced size
 gate:
 	$(MAKE) --no-print-directory synth-engine
-	$(MAKE) --no-print-directory synth-unit UNIT=nb_top_obj PARAMS='$(GATE_PARAMS)'
-	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(RESULTS)/nb_top_obj_$(subst $(empty) ,,$(GATE_PARAMS))/engine/1_2_yosys.v \
-	  $(RESULTS)/$(ENGINE)/base/1_2_yosys.v
+	$(MAKE) --no-print-directory synth-unit UNIT=nb_top_obj PARAMS='NumTrees $(GATE_TREES)'
+	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(GATE_TREES) \
+	  $(RESULTS)/nb_top_obj_NumTrees$(GATE_TREES)/engine/1_2_yosys.v $(ENGINE_RESULTS)/1_2_yosys.v
 
 clean:
 	rm -rf $(WORK)

@@ -47,10 +47,13 @@ export MACRO_PLACE_HALO = 2 2
 # the tree engine is synthesized once as its own design (UNIT=nb_tree_engine)
 # and abstracted at floorplan. Builds around it read that abstract as a
 # macro, which keeps every instance of the engine out of their yosys and
-# timing runs.
+# timing runs. The engine's source is left out of those builds, because the
+# front end gives a black box of it the engine's generate variables as
+# parameters, which the netlist reader refuses.
 ENGINE = nb_tree_engine
 ENGINE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base
 ifeq ($(HARD_ENGINE),1)
+  VERILOG_FILES := $(filter-out %/$(ENGINE).sv,$(VERILOG_FILES))
   export ADDITIONAL_LEFS += $(ENGINE_RESULTS)/$(ENGINE).lef
   export ADDITIONAL_LIBS += $(ENGINE_RESULTS)/$(ENGINE)_WC.lib
   ENGINE_BC_LIB = $(ENGINE_RESULTS)/$(ENGINE)_BC.lib

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# gate-level checks of a synthesized nb_top_obj netlist: reset from X in
-# icarus, then the directed top-level test in verilator
+# gate-level runs of a synthesized nb_top_obj in icarus: reset from X, then
+# directed events against the reference model's decisions
 set -euo pipefail
 mkdir -p "$1"
 out=$(cd "$1" && pwd)
+shift
+num_trees=$1
 shift
 netlists=()
 for netlist in "$@"; do
@@ -15,28 +17,33 @@ cd "$root"
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts for the cell models}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v" dv/gate/nb_gate_macros.sv)
-num_trees=${NUM_TREES:-8}
+events=${GATE_EVENTS:-20}
+seed=${GATE_SEED:-1}
 
-# reset from X
-iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset rtl/nb_pkg.sv dv/gate/tb_gate_reset.sv \
-  "${netlists[@]}" "${models[@]}" >"$out/reset_build.log" 2>&1 ||
-  { tail -20 "$out/reset_build.log"; echo "gate: reset bench does not build"; exit 1; }
-vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 || true
-grep -q "GATE RESET PASSED" "$out/reset.log" || { tail -20 "$out/reset.log"; echo "gate: reset check failed"; exit 1; }
-grep "cycles checked" "$out/reset.log"
+run_bench() {
+  local name=$1
+  shift
+  iverilog -g2012 -o "$out/$name.vvp" -s "tb_gate_$name" rtl/nb_pkg.sv "dv/gate/tb_gate_$name.sv" \
+    "${netlists[@]}" "${models[@]}" >"$out/${name}_build.log" 2>&1 ||
+    { tail -20 "$out/${name}_build.log"; echo "gate: $name bench does not build"; exit 1; }
+  vvp -n "$out/$name.vvp" "$@" >"$out/$name.log" 2>&1 || true
+  local verdict="GATE ${name^^} PASSED"
+  if ! grep -q "$verdict" "$out/$name.log"; then
+    tail -20 "$out/$name.log"
+    echo "gate: $name failed, see $out/$name.log"
+    exit 1
+  fi
+  grep -E "cycles checked|decisions" "$out/$name.log"
+}
 
-# directed top-level test, the netlist in place of the rtl
-rm -f "$out/top/sim"
-verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
-  --timescale 1ns/1ps -O2 -j 2 -Irtl -Idv/top -CFLAGS "-O0 -I$root/dv/model" -Mdir "$out/top" -o sim \
-  -GNUM_TREES="$num_trees" --top-module tb_top rtl/nb_pkg.sv "${netlists[@]}" "${models[@]}" \
-  dv/model/nb_model.c dv/model/nb_model_pkg.sv dv/top/nb_top_if.sv dv/top/nb_tb_pkg.sv dv/top/tb_top.sv \
-  >"$out/top_build.log" 2>&1 || { tail -20 "$out/top_build.log"; echo "gate: top bench does not build"; exit 1; }
-(cd "$out" && ./top/sim +test=directed +cases="$root/dv/tests/cases" >"$out/top.log" 2>&1) || true
-if grep -q "TEST PASSED" "$out/top.log" && ! grep -q -E "%Error|Assertion failed|TEST FAILED" "$out/top.log"; then
-  echo "gate: reset from X and the directed test passed on ${netlists[*]}"
-else
-  tail -20 "$out/top.log"
-  echo "gate: directed test failed on the netlist"
-  exit 1
-fi
+# control outputs known after reset from X
+run_bench reset +num_trees="$num_trees"
+
+# register writes, events and decisions from the reference model
+mkdir -p "$out/case"
+cc -O2 -Wall -Wextra -Werror -std=c99 -DNBM_NO_SVDPI -Idv/model -Isw dv/gate/nb_gate_case.c \
+  dv/model/nb_model.c -lm -o "$out/nb_gate_case"
+"$out/nb_gate_case" "$num_trees" "$events" "$seed" "$out/case"
+run_bench events +case="$out/case"
+
+echo "gate: reset from X and $events events passed on ${netlists[*]}"

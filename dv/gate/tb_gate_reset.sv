@@ -6,7 +6,6 @@ module tb_gate_reset;
   localparam time ClockPeriod = 10ns;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned RunCycles = 400;
-  localparam int unsigned NumTrees = 8;
   localparam logic [ApbAddrWidth-1:0] AddrId = 'h000;
   localparam logic [ApbAddrWidth-1:0] AddrConfig = 'h004;
   localparam logic [ApbAddrWidth-1:0] AddrUnmapped = 'hFFC;
@@ -83,6 +82,7 @@ module tb_gate_reset;
     lnk_tready, dec_valid, irq, pready, pslverr, spy_tvalid, spy_tlast
   };
 
+  int unsigned num_trees = 8;
   int unsigned errors = 0;
   int unsigned checked = 0;
   bit watch = 1'b0;
@@ -160,6 +160,7 @@ module tb_gate_reset;
     pwdata     = '0;
     pstrb      = '0;
     spy_tready = 1'b1;
+    void'($value$plusargs("num_trees=%d", num_trees));
 
     repeat (2) @(posedge clk);
     watch = 1'b1;
@@ -169,7 +170,7 @@ module tb_gate_reset;
 
     // register port after reset, values from the register map
     expect_read(AddrId, '1, IdObject, 1'b0);
-    expect_read(AddrConfig, 32'h0000_01FF, NumTrees, 1'b0);
+    expect_read(AddrConfig, 32'h0000_01FF, num_trees, 1'b0);
     expect_read(AddrUnmapped, '0, '0, 1'b1);
     repeat (8) @(posedge clk);
 
