@@ -5,9 +5,14 @@ Lines are drawn with shuf from a fixed random source, in turn from each
 unit and alternately from control and datapath logic, and each drawn line
 gets the first operator of a fixed list that applies to it. Reset branches
 and assertions are not drawn. Rows already in the table are
-kept; a new draw only adds rows for lines not drawn before.
+kept; a new draw only adds rows for lines not drawn before, by line number
+or by text.
 
-usage: draw.py COUNT SEED UNIT...   (UNIT as in the unit table below)
+With --since REV, only lines that were added or changed after the commit
+REV are drawn (git diff REV of each file, new side), so that a later draw
+covers the lines changed since the draw before it.
+
+usage: draw.py [--since REV] COUNT SEED UNIT...   (UNIT as in the unit table below)
 """
 import hashlib
 import os
@@ -63,15 +68,29 @@ SKIP = re.compile(
     r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$|always)|NB_ASSERT|NB_COVER|rst_n|\$")
 
 
-def candidates(pattern):
+def changed_lines(name, since):
+    """Line numbers of rtl/NAME added or changed after commit SINCE."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", f"rtl/{name}"],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + length))
+    return numbers
+
+
+def candidates(pattern, since=None):
     rows = []
     rtl = os.path.join(ROOT, "rtl")
     for name in sorted(os.listdir(rtl)):
         if not re.fullmatch(pattern, name):
             continue
+        changed = changed_lines(name, since) if since else None
         with open(os.path.join(rtl, name)) as handle:
             for number, text in enumerate(handle, 1):
                 line = text.rstrip("\n")
+                if changed is not None and number not in changed:
+                    continue
                 if SKIP.search(line) or not line.strip():
                     continue
                 mutated = mutate(line)
@@ -107,21 +126,26 @@ def shuf(items, seed):
 
 
 def main():
-    count, seed, units = int(sys.argv[1]), int(sys.argv[2]), sys.argv[3:]
+    args = sys.argv[1:]
+    since = None
+    if args[:1] == ["--since"]:
+        since, args = args[1], args[2:]
+    count, seed, units = int(args[0]), int(args[1]), args[2:]
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[2], row[3]) for row in existing}
+    taken_text = {(row[2], row[6]) for row in existing}
 
     # per unit and kind, lines in shuf order
     pools = {}
     for number, unit in enumerate(units):
         pattern, test = UNITS[unit]
         rows = [(unit, test, file, line, kind, old, new)
-                for file, line, kind, old, new in candidates(pattern)
-                if (file, str(line)) not in taken]
+                for file, line, kind, old, new in candidates(pattern, since)
+                if (file, str(line)) not in taken and (file, old.strip()) not in taken_text]
         for kind in ("control", "data"):
             pools[(unit, kind)] = shuf([row for row in rows if row[4] == kind],
                                        seed * 100 + number * 2 + (kind == "data"))
