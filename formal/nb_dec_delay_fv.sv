@@ -102,12 +102,16 @@ module nb_dec_delay_fv
     end
   end
 
-  // entry of the watched record in the macro
+  // entry of the watched record in the macro or in the wrapper's simulation model
   logic [OutDelayWidth-1:0] watch_index;
   logic [             63:0] watch_entry;
 
   assign watch_index = u_delay.write_index_q - age_q[OutDelayWidth-1:0];
+`ifdef FV_RAM_MACRO
   assign watch_entry = u_delay.g_ram[0].u_ram.u_macro.mem_q[watch_index];
+`else
+  assign watch_entry = u_delay.g_ram[0].u_ram.mem_q[watch_index];
+`endif
 
   always_comb begin
     if (rst_ni) begin
