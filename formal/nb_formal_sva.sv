@@ -202,6 +202,69 @@ module nb_tree_bank_sva
 
 endmodule
 
+// output delay line, bound into nb_dec_delay
+module nb_dec_delay_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned Width = 127
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     valid_i,
+    input logic [        Width-1:0] data_i,
+    input logic [OutDelayWidth-1:0] distance_i,
+    input logic                     valid_o,
+    input logic [        Width-1:0] data_o
+);
+
+  localparam int unsigned Depth = OutDelayDepth;
+  localparam int unsigned HeldWidth = OutDelayWidth + 1;
+
+  // records of the last Depth cycles, none before reset
+  logic [Depth-1:0]            history_valid_q;
+  logic [Depth-1:0][Width-1:0] history_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[Depth-2:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_data_q <= {history_data_q[Depth-2:0], data_i};
+  end
+
+  // the rule holds once OUT_DELAY has been stable for a whole line, and from reset on
+  logic [OutDelayWidth-1:0] distance_q;
+  logic [    HeldWidth-1:0] held_q;
+  logic                     settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= HeldWidth'(Depth);
+    end else if (distance_i != distance_q) begin
+      held_q <= '0;
+    end else if (held_q != HeldWidth'(Depth)) begin
+      held_q <= held_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    distance_q <= distance_i;
+  end
+
+  assign settled = (held_q == HeldWidth'(Depth)) && (distance_i == distance_q);
+
+  `NB_ASSERT(DelayBypass, settled && (distance_i == '0)
+                          |-> (valid_o == valid_i) && (!valid_o || (data_o == data_i)))
+  `NB_ASSERT(DelayExact, settled && (distance_i != '0)
+                         |-> (valid_o == history_valid_q[distance_i-1'b1])
+                         && (!valid_o || (data_o == history_data_q[distance_i-1'b1])))
+
+endmodule
+
 bind nb_core nb_core_sva #(
     .Build(Build)
 ) u_core_sva (
@@ -310,6 +373,18 @@ bind nb_tree_bank nb_tree_bank_sva #(
     .model_wr_i,
     .leaf_o,
     .class_o
+);
+
+bind nb_dec_delay nb_dec_delay_sva #(
+    .Width(Width)
+) u_delay_sva (
+    .clk_i,
+    .rst_ni,
+    .valid_i,
+    .data_i,
+    .distance_i,
+    .valid_o,
+    .data_o
 );
 
 // verilator lint_on UNUSEDSIGNAL
