@@ -13,6 +13,13 @@ module nb_core_check
     input epoch_t                   epoch,
     input logic                     model_valid,
     input model_wr_t                model_wr,
+    input logic                     fv_valid,
+    input tag_t                     fv_tag,
+    input logic                     leaf_valid,
+    input phase_t                   leaf_phase,
+    input tag_t                     leaf_tag,
+    input logic                     score_valid,
+    input tag_t                     score_tag,
     input decision_t                early
 );
 
@@ -20,6 +27,11 @@ module nb_core_check
 
   // cycles from the read to the decision before the output delay
   localparam int unsigned Flight = Latency - LatLnk + 1;
+
+  // cycles from the event record to the inputs of nb_tree, nb_acc and nb_dec
+  localparam int unsigned FvStage = (Build == BuildObject) ? LatFeatObj : LatFeatTwr;
+  localparam int unsigned LeafStage = FvStage + LatFsel + LatTree;
+  localparam int unsigned ScoreStage = LeafStage + LatFold + LatAcc;
 
   // reads in flight, and the crossing of the read cycle and the model state of the cycle
   // before it, which is what an event carries
@@ -44,17 +56,36 @@ module nb_core_check
     epoch_q    <= {epoch_q[Flight-1:0], epoch};
   end
 
-  // banks of the reads in flight, from the read cycle to the cycle of the decision
+  // banks of the reads in flight, from the read cycle to the cycle of the decision, and of
+  // those read with a valid model
   logic [NumBanks-1:0] bank_busy;
+  logic [NumBanks-1:0] model_busy;
 
   always_comb begin
-    bank_busy = '0;
+    bank_busy  = '0;
+    model_busy = '0;
     if (evt_read) begin
-      bank_busy[bank_q[0]] = 1'b1;
+      bank_busy[bank_q[0]]  = 1'b1;
+      model_busy[bank_q[0]] = valid_q[0];
     end
     for (int unsigned k = 0; k < Flight; k++) begin
       if (read_q[k]) begin
         bank_busy[bank_q[k+1]] = 1'b1;
+        if (valid_q[k+1]) begin
+          model_busy[bank_q[k+1]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // an event of the first epoch still in flight behind the newest read
+  logic first_in_flight;
+
+  always_comb begin
+    first_in_flight = 1'b0;
+    for (int unsigned k = 1; k < Flight; k++) begin
+      if (read_q[k] && valid_q[k+1] && (epoch_q[k+1] == epoch_t'(1))) begin
+        first_in_flight = 1'b1;
       end
     end
   end
@@ -90,6 +121,33 @@ module nb_core_check
       if (model_wr.valid) begin
         no_row_into_flight_bank : assert (!bank_busy[model_wr.bank]);
       end
+
+      // every unit selects its bank by the stamp the event took at its read
+      fv_at_stage : assert (fv_valid == read_q[FvStage]);
+      if (fv_valid) begin
+        fv_stamp : assert ((fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]));
+      end
+      for (int unsigned p = 0; p < SlotCycles; p++) begin
+        if (read_q[LeafStage+p]) begin
+          assert (leaf_valid && (leaf_phase == phase_t'(p)));
+          assert ((leaf_tag.bank == bank_q[LeafStage+p+1])
+              && (leaf_tag.epoch == epoch_q[LeafStage+p+1]));
+        end
+      end
+      if (leaf_valid) begin
+        leaf_in_fold : assert (|read_q[LeafStage+SlotCycles-1:LeafStage]);
+      end
+      score_at_stage : assert (score_valid == read_q[ScoreStage]);
+      if (score_valid) begin
+        score_stamp :
+        assert ((score_tag.bank == bank_q[ScoreStage+1]) && (score_tag.epoch == epoch_q[ScoreStage+1]));
+      end
+`endif
+`ifdef FV_CORE_COVER
+      // the epoch proof is not vacuous: rows are copied beside model-valid events in flight,
+      // and a second commit completes with events in flight
+      cover_copy_beside_flight : cover (model_wr.valid && (model_busy != '0));
+      cover_second_epoch : cover (evt_valid && (evt_tag.epoch == epoch_t'(2)) && first_in_flight);
 `endif
     end
   end
@@ -109,5 +167,12 @@ bind nb_core nb_core_check #(
     .epoch,
     .model_valid,
     .model_wr,
+    .fv_valid,
+    .fv_tag,
+    .leaf_valid,
+    .leaf_phase,
+    .leaf_tag,
+    .score_valid,
+    .score_tag,
     .early
 );

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# runs every proof, prints one line each and a closing count, fails unless all pass
+# runs every proof and then the concurrent forms in simulation, prints one line each and a
+# closing count, fails unless all pass
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
@@ -64,5 +65,19 @@ for proof in "${proofs[@]}"; do
   fi
   fail=$((fail + 1))
 done
+
+# concurrent forms of the same properties, in simulation
+start=$(date +%s)
+sva=PASS
+"$root/formal/sva.sh" "$out/sva" >"$out/sva.log" 2>&1 || sva=FAIL
+printf '%-6s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" \
+  $(($(date +%s) - start))
+if [ "$sva" = PASS ]; then
+  pass=$((pass + 1))
+else
+  fail=$((fail + 1))
+  grep -E '^(FAIL|BUILD FAILED)' "$out/sva.log"
+fi
+
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

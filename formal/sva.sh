@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# runs the concurrent forms of the formal properties in verilator, bound into two benches
+# runs the concurrent forms of the formal properties in verilator, bound into the benches below
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal/sva}
+jobs=${FORMAL_JOBS:-2}
+limit=${SVA_TIMEOUT:-1200}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
@@ -11,38 +13,58 @@ cd "$root"
 runs=(
   "unit/tree full_rate"
   "unit/tree gaps"
+  "unit/tree banks"
+  "unit/dec delay_0"
+  "unit/dec delay_1"
+  "unit/dec delay_37"
+  "unit/dec delay_63"
+  "unit/dec delay_sweep"
+  "unit/dec reset"
   "top uc1"
   "top uc2"
+  "top_twr uc1"
+  "top_twr uc2"
 )
 
-pass=0
-fail=0
-for bench in $(printf '%s\n' "${runs[@]}" | awk '{print $1}' | sort -u); do
-  dir="$out/${bench//\//_}"
+build_bench() {
+  local bench=$1
+  local dir="$out/${bench//\//_}"
   mkdir -p "$dir"
+  rm -f "$dir/obj/sim"
+  # the same c optimization as make test, so the benches build in the same time
+  local copt=${TEST_COPT:--O0}
+  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-      -O2 -j 2 -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "-O2 -I$root/dv/model" \
+      -O2 -j 2 -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
       -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench (see $dir/build.log)"
   fi
-done
+}
 
-for run in "${runs[@]}"; do
-  read -r bench test <<<"$run"
-  dir="$out/${bench//\//_}"
-  log="$dir/$test.log"
-  rc=1
+run_test() {
+  local bench=$1 test=$2
+  local dir="$out/${bench//\//_}"
+  local log="$dir/$test.log"
+  local rc=1
   if [ -x "$dir/obj/sim" ]; then
-    (cd "$dir" && timeout 1200 ./obj/sim +test="$test" >"$log" 2>&1)
+    (cd "$dir" && timeout "$limit" ./obj/sim +test="$test" >"$log" 2>&1)
     rc=$?
   fi
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q -E "%Error|assertion .* failed" "$log"; then
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" \
+      && ! grep -q -E "%Error|Assertion failed|assertion .* failed|TEST FAILED" "$log"; then
     echo "PASS $bench:$test"
-    pass=$((pass + 1))
   else
-    echo "FAIL $bench:$test (see $log)"
-    fail=$((fail + 1))
+    echo "FAIL $bench:$test (rc=$rc, see $log)"
   fi
-done
+}
+export -f build_bench run_test
+export root out limit
+
+printf '%s\n' "${runs[@]}" | awk '{print $1}' | sort -u | xargs -P "$jobs" -I{} bash -c 'build_bench {}'
+results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_test "$@"' _)
+echo "$results" | sort
+
+pass=$(grep -c '^PASS ' <<<"$results" || true)
+fail=$((${#runs[@]} - pass))
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
