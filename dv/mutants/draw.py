@@ -2,9 +2,12 @@
 """Draw planted test bugs (mutants) on RTL lines and append them to mutants.tsv.
 
 Lines are drawn with shuf from a fixed random source, in turn from each
-unit and alternately from control and datapath logic, and each drawn line
+unit, from control or datapath logic, whichever has fewer rows in the table
+(alternately when they are even), and each drawn line
 gets the first operator of a fixed list that applies to it. Reset branches
-and assertions are not drawn. Rows already in the table are
+(from ``if (!rst_ni) begin`` to its end), assertion and cover macros with
+their continuation lines, and checker code under ``ifndef SYNTHESIS`` are
+not drawn. Rows already in the table are
 kept; a new draw only adds rows for lines not drawn before, by line number
 or by text.
 
@@ -68,6 +71,10 @@ SKIP = re.compile(
     r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$|always)|NB_ASSERT|NB_COVER|rst_n|\$")
 
 
+RESET = re.compile(r"\bif\s*\(\s*!\s*\(?\s*rst_n\w*\s*\)?\s*\)\s*begin\b")
+MACRO = re.compile(r"`NB_(ASSERT|COVER)\w*\s*\(")
+
+
 def changed_lines(name, since):
     """Line numbers of rtl/NAME added or changed after commit SINCE."""
     diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", f"rtl/{name}"],
@@ -86,9 +93,37 @@ def candidates(pattern, since=None):
         if not re.fullmatch(pattern, name):
             continue
         changed = changed_lines(name, since) if since else None
+        reset_depth = 0
+        macro_depth = 0
+        checks = False
         with open(os.path.join(rtl, name)) as handle:
             for number, text in enumerate(handle, 1):
                 line = text.rstrip("\n")
+                code = line.split("//")[0]
+                # checker code that synthesis leaves out
+                if re.match(r"\s*`ifndef\s+SYNTHESIS\b", code):
+                    checks = True
+                    continue
+                if checks:
+                    checks = not re.match(r"\s*`(endif|else)\b", code)
+                    continue
+                # statements of a reset branch, up to its closing end
+                if reset_depth > 0:
+                    for token in re.findall(r"\b(begin|end)\b", code):
+                        reset_depth += 1 if token == "begin" else -1
+                        if reset_depth == 0:
+                            break
+                    continue
+                if RESET.search(code):
+                    reset_depth = 1
+                    continue
+                # continuation lines of an assertion or cover macro
+                if macro_depth > 0:
+                    macro_depth += code.count("(") - code.count(")")
+                    continue
+                if MACRO.search(code):
+                    macro_depth = code.count("(") - code.count(")")
+                    continue
                 if changed is not None and number not in changed:
                     continue
                 if SKIP.search(line) or not line.strip():
@@ -150,12 +185,16 @@ def main():
             pools[(unit, kind)] = shuf([row for row in rows if row[4] == kind],
                                        seed * 100 + number * 2 + (kind == "data"))
 
-    # round robin over the units, alternating control and data
+    # round robin over the units, taking the kind that is short in the table, else alternating
     drawn = []
     turn = 0
     while len(drawn) < count and any(pools.values()):
         unit = units[turn % len(units)]
+        kinds = [row[4] for row in existing] + [row[4] for row in drawn]
+        short = kinds.count("control") - kinds.count("data")
         kind = "control" if (turn // len(units) + turn % len(units)) % 2 == 0 else "data"
+        if short != 0:
+            kind = "data" if short > 0 else "control"
         for choice in (kind, "data" if kind == "control" else "control"):
             if pools[(unit, choice)]:
                 drawn.append(pools[(unit, choice)].pop(0))
