@@ -10,8 +10,10 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# sby file, task, engine and depth
+# sby file, task, engine and depth, the longest first
 proofs=(
+  "nb_core cover_obj smtbmc-yices cover,depth=90"
+  "nb_core cover_twr smtbmc-yices cover,depth=90"
   "nb_core latency_obj abc-pdr unbounded"
   "nb_core order_obj abc-pdr unbounded"
   "nb_core epoch_obj abc-pdr unbounded"
@@ -20,6 +22,7 @@ proofs=(
   "nb_core epoch_twr abc-pdr unbounded"
   "nb_ttc slots smtbmc-bitwuzla k-induction,depth=8"
   "nb_dec_delay delay smtbmc-yices k-induction,depth=4"
+  "nb_dec_delay delay_macro smtbmc-yices k-induction,depth=4"
   "nb_tree fold_4 abc-pdr unbounded"
   "nb_tree fold_8 abc-pdr unbounded"
   "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"

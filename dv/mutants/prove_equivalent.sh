@@ -27,7 +27,7 @@ mkdir -p "$work"
 cp -r "$root/rtl" "$work/gate"
 python3 "$root/dv/mutants/apply.py" "$work/gate/${file#rtl/}" "$line" "$old" "$new"
 platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}/platforms/asap7/lib/NLDM
-cells="read_liberty -lib $platform/fakeram7_256x32.lib $platform/fakeram7_256x256.lib $platform/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+cells="read_liberty -lib $platform/fakeram7_256x32.lib $platform/fakeram7_256x256.lib $platform/fakeregfile_64x64.lib $platform/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
 
 cat >"$work/proof.eqy" <<EQY
 [gold]
