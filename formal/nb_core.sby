@@ -5,21 +5,22 @@ epoch_obj obj epoch
 latency_twr twr latency
 order_twr twr order
 epoch_twr twr epoch
-cover_obj obj cover
-cover_twr twr cover
+reach_obj obj reach
+reach_twr twr reach
 
 [options]
 latency: mode prove
 order: mode prove
 epoch: mode prove
-cover: mode cover
-cover: depth 90
+reach: mode bmc
+reach: depth 90
+reach: expect fail
 
 [engines]
 latency: abc pdr
 order: abc pdr
 epoch: abc pdr
-cover: smtbmc yices
+reach: abc bmc3
 
 [script]
 latency_obj: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
@@ -28,8 +29,8 @@ epoch_obj: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::Buil
 latency_twr: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
 order_twr: read_slang -D SYNTHESIS -D FV_CORE_ORDER -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
 epoch_twr: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-cover_obj: read_slang -D SYNTHESIS -D FV_CORE_COVER -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-cover_twr: read_slang -D SYNTHESIS -D FV_CORE_COVER -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
+reach_obj: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
+reach_twr: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
 hierarchy -top nb_core_fv
 cutpoint -blackbox
 cutpoint w:u_core.evt_payload w:u_core.fv w:u_core.leaf w:u_core.leaf_class w:u_core.score

@@ -78,14 +78,25 @@ module nb_core_check
     end
   end
 
-  // an event of the first epoch still in flight behind the newest read
-  logic first_in_flight;
+  // a row copied beside a model-valid event in flight, and a read of epoch 2 while an event of
+  // epoch 1 is still in flight
+  logic copied_beside_q;
+  logic second_epoch;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      copied_beside_q <= 1'b0;
+    end else if (model_wr.valid && (model_busy != '0)) begin
+      copied_beside_q <= 1'b1;
+    end
+  end
 
   always_comb begin
-    first_in_flight = 1'b0;
+    second_epoch = 1'b0;
     for (int unsigned k = 1; k < Flight; k++) begin
-      if (read_q[k] && valid_q[k+1] && (epoch_q[k+1] == epoch_t'(1))) begin
-        first_in_flight = 1'b1;
+      if (evt_valid && (evt_tag.epoch == epoch_t'(2)) && read_q[k] && valid_q[k+1]
+          && (epoch_q[k+1] == epoch_t'(1))) begin
+        second_epoch = 1'b1;
       end
     end
   end
@@ -143,11 +154,11 @@ module nb_core_check
         assert ((score_tag.bank == bank_q[ScoreStage+1]) && (score_tag.epoch == epoch_q[ScoreStage+1]));
       end
 `endif
-`ifdef FV_CORE_COVER
-      // the epoch proof is not vacuous: rows are copied beside model-valid events in flight,
-      // and a second commit completes with events in flight
-      cover_copy_beside_flight : cover (model_wr.valid && (model_busy != '0));
-      cover_second_epoch : cover (evt_valid && (evt_tag.epoch == epoch_t'(2)) && first_in_flight);
+`ifdef FV_CORE_REACH
+      // The epoch proof is not vacuous: one trace copies a row beside a model-valid event in
+      // flight and later reads an event of epoch 2 while one of epoch 1 is in flight. The
+      // check is expected to fail, and its counterexample is that trace.
+      reach_two_commits_in_traffic : assert (!(copied_beside_q && second_epoch));
 `endif
     end
   end
@@ -175,4 +186,30 @@ bind nb_core nb_core_check #(
     .score_valid,
     .score_tag,
     .early
+);
+
+// no tree bank row is written at an edge while a slice of that bank sits in a stage that reads
+// the records
+module nb_tree_use_check
+  import nb_pkg::*;
+(
+    input logic                rst_ni,
+    input logic [NumBanks-1:0] bank_written,
+    input logic [NumBanks-1:0] bank_in_use
+);
+
+`ifdef FV_CORE_EPOCH
+  always_comb begin
+    if (rst_ni) begin
+      tree_row_beside_use : assert ((bank_written & bank_in_use) == '0);
+    end
+  end
+`endif
+
+endmodule
+
+bind nb_tree nb_tree_use_check u_use_check (
+    .rst_ni,
+    .bank_written,
+    .bank_in_use
 );

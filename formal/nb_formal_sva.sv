@@ -21,11 +21,21 @@ module nb_core_sva
     input epoch_t    epoch,
     input logic      model_valid,
     input model_wr_t model_wr,
+    input logic      fv_valid,
+    input tag_t      fv_tag,
+    input logic      leaf_valid,
+    input phase_t    leaf_phase,
+    input tag_t      leaf_tag,
+    input logic      score_valid,
+    input tag_t      score_tag,
     input decision_t early
 );
 
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
   localparam int unsigned Flight = Latency - LatLnk + 1;
+  localparam int unsigned FvStage = (Build == BuildObject) ? LatFeatObj : LatFeatTwr;
+  localparam int unsigned LeafStage = FvStage + LatFsel + LatTree;
+  localparam int unsigned ScoreStage = LeafStage + LatFold + LatAcc;
 
   logic      [  Flight-1:0] read_q;
   crossing_t [  Flight-1:0] crossing_q;
@@ -73,7 +83,20 @@ module nb_core_sva
   `NB_ASSERT(TagModelAtRead, evt_valid && !valid_q[1] |-> evt_tag.cause.model, clk_i, rst_n)
   `NB_ASSERT(TagNoModelCause, evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model,
              clk_i, rst_n)
+  `NB_ASSERT(TagBankIsEpochBit, evt_valid |-> evt_tag.bank == evt_tag.epoch[0], clk_i, rst_n)
   `NB_ASSERT(NoRowIntoFlightBank, model_wr.valid |-> !bank_busy[model_wr.bank], clk_i, rst_n)
+
+  // stamps at the inputs of nb_tree, nb_acc and nb_dec
+  `NB_ASSERT(FvAtStage, fv_valid == read_q[FvStage], clk_i, rst_n)
+  `NB_ASSERT(FvStamp, fv_valid |-> (fv_tag.bank == bank_q[FvStage+1])
+                      && (fv_tag.epoch == epoch_q[FvStage+1]), clk_i, rst_n)
+  `NB_ASSERT(LeafInFold, leaf_valid == |read_q[LeafStage+SlotCycles-1:LeafStage], clk_i, rst_n)
+  `NB_ASSERT(LeafStamp, leaf_valid |-> read_q[LeafStage+leaf_phase]
+                        && (leaf_tag.bank == bank_q[LeafStage+leaf_phase+1])
+                        && (leaf_tag.epoch == epoch_q[LeafStage+leaf_phase+1]), clk_i, rst_n)
+  `NB_ASSERT(ScoreAtStage, score_valid == read_q[ScoreStage], clk_i, rst_n)
+  `NB_ASSERT(ScoreStamp, score_valid |-> (score_tag.bank == bank_q[ScoreStage+1])
+                         && (score_tag.epoch == epoch_q[ScoreStage+1]), clk_i, rst_n)
 
 endmodule
 
@@ -334,6 +357,13 @@ bind nb_core nb_core_sva #(
     .epoch,
     .model_valid,
     .model_wr,
+    .fv_valid,
+    .fv_tag,
+    .leaf_valid,
+    .leaf_phase,
+    .leaf_tag,
+    .score_valid,
+    .score_tag,
     .early
 );
 

@@ -12,8 +12,8 @@ out=$(cd "$out" && pwd)
 
 # sby file, task, engine and depth, the longest first
 proofs=(
-  "nb_core cover_obj smtbmc-yices cover,depth=90"
-  "nb_core cover_twr smtbmc-yices cover,depth=90"
+  "nb_core reach_obj abc-bmc3 reach,depth=90"
+  "nb_core reach_twr abc-bmc3 reach,depth=90"
   "nb_core latency_obj abc-pdr unbounded"
   "nb_core order_obj abc-pdr unbounded"
   "nb_core epoch_obj abc-pdr unbounded"
@@ -43,7 +43,15 @@ run_proof() {
     result=$(awk '{print $1}' "$dir/status")
   fi
   [ -z "$result" ] && result=ERROR
-  printf '%-6s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
+  # a reach task passes when sby finds the trace it expects, and only then
+  if [ "${depth%%,*}" = reach ]; then
+    if [ "$result" = FAIL ] && [ "$rc" -eq 0 ]; then
+      result=REACHED
+    elif [ "$result" = PASS ]; then
+      result=UNREACHED
+    fi
+  fi
+  printf '%-9s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
     >"$out/${sby}_${task}.result"
 }
 export -f run_proof
@@ -59,7 +67,7 @@ for proof in "${proofs[@]}"; do
   file="$out/${sby}_${task}.result"
   if [ -f "$file" ]; then
     cat "$file"
-    if [ "$(awk '{print $1}' "$file")" = PASS ]; then
+    if [ "$(awk '{print $1}' "$file")" = PASS ] || [ "$(awk '{print $1}' "$file")" = REACHED ]; then
       pass=$((pass + 1))
       continue
     fi
@@ -73,7 +81,7 @@ done
 start=$(date +%s)
 sva=PASS
 "$root/formal/sva.sh" "$out/sva" >"$out/sva.log" 2>&1 || sva=FAIL
-printf '%-6s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" \
+printf '%-9s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" \
   $(($(date +%s) - start))
 if [ "$sva" = PASS ]; then
   pass=$((pass + 1))

@@ -14,6 +14,7 @@ runs=(
   "unit/tree full_rate"
   "unit/tree gaps"
   "unit/tree banks"
+  "unit/tree write_inactive"
   "unit/dec delay_0"
   "unit/dec delay_1"
   "unit/dec delay_37"
