@@ -20,6 +20,11 @@ enum {
   ROW_CUT_BASE = 257,
   ROW_LAST = 260,
   NUM_ROWS = ROW_LAST + 1,
+  NUM_BANKS = 2,
+
+  RESYNC_DELAY_MIN = 17,
+  RESYNC_DELAY_DEFAULT = 20,
+  ABORT_COUNT_MAX = 0xFFFF,
 
   SCORE_MAX = 131071,
   SCORE_MIN = -131072,
@@ -39,6 +44,7 @@ enum {
   REG_VETO = 0x038,
   REG_DR2_SHIFT = 0x03C,
   REG_EPOCH = 0x048,
+  REG_ABORT_COUNT = 0x04C,
   REG_MODEL_ADDR = 0x060,
   REG_MODEL_DATA = 0x064,
   REG_PRESCALE = 0x100,
@@ -47,7 +53,8 @@ enum {
   REG_MON_EVENTS = 0x808,
   REG_MON_ERRORS = 0x80C,
   REG_MON_RAW = 0x900,
-  REG_MON_PASS = 0x980
+  REG_MON_PASS = 0x980,
+  REG_SPY_CTRL = 0xA00
 };
 
 /* monitor count layout: events, errors, raw accepts 0..31, prescaled passes 0..31 */
@@ -62,6 +69,7 @@ static struct {
   int num_trees;
 
   int enable;
+  uint32_t resync_delay;
   uint32_t link_en;
   uint32_t ht_threshold;
   uint32_t dr2_shift;
@@ -77,9 +85,12 @@ static struct {
   uint32_t model_word;
   int commit_pending;
   uint32_t shadow[NUM_ROWS][WORDS_PER_ROW];
-  uint32_t active[NUM_ROWS][WORDS_PER_ROW];
+  uint32_t bank[NUM_BANKS][NUM_ROWS][WORDS_PER_ROW];
+  int active_bank;
   int epoch;
   int model_valid;
+  uint32_t abort_count;
+  int spy_committed;
 
   /* monitor counts of the open window and the last snapshot */
   uint32_t mon_count[MON_COUNTS];
@@ -131,6 +142,16 @@ static int tree_rows(void) {
   return 2 * nbm.num_trees;
 }
 
+static const uint32_t *active_row(int row) {
+  return nbm.bank[nbm.active_bank][row];
+}
+
+/* the tower build has no object features, so their registers are unmapped */
+static int object_register(int addr) {
+  return addr == REG_HT_THRESHOLD || addr == REG_DR2_SHIFT ||
+         (addr >= REG_SINE && addr < REG_SINE + 4 * SINE_ENTRIES);
+}
+
 static int row_exists(uint32_t row) {
   return (int)row < tree_rows() || (row >= ROW_BIAS && row <= ROW_LAST);
 }
@@ -144,6 +165,7 @@ void nbm_init(int build, int num_trees) {
   if (num_trees > MAX_TREES) num_trees = MAX_TREES;
   nbm.num_trees = num_trees & ~3;
   nbm.link_en = nbm.build == BUILD_TOWER ? 0x1u : 0xFu;
+  nbm.resync_delay = RESYNC_DELAY_DEFAULT;
 }
 
 static int timing_register(int addr) {
@@ -162,6 +184,7 @@ void nbm_reg_write(int addr, int data) {
 
   /* timing registers refuse writes while enabled */
   if (nbm.enable && timing_register(addr)) return;
+  if (nbm.build == BUILD_TOWER && object_register(addr)) return;
 
   if (addr >= REG_PRESCALE && addr < REG_PRESCALE + 4 * NUM_ALGOS && (addr & 3) == 0) {
     index = (addr - REG_PRESCALE) / 4;
@@ -180,6 +203,12 @@ void nbm_reg_write(int addr, int data) {
       nbm.enable = (int)(value & 1u);
       /* pending from the request until nbm_commit, so shadow writes in between are dropped */
       if (value & 4u) nbm.commit_pending = 1;
+      break;
+    case REG_RESYNC_DELAY:
+      if ((value & 0xFFu) >= RESYNC_DELAY_MIN) nbm.resync_delay = value & 0xFFu;
+      break;
+    case REG_SPY_CTRL:
+      if (value & 1u) nbm.spy_committed = 0;
       break;
     case REG_LINK_EN:
       /* the tower build keeps bit 0 only and treats 3:1 as reserved */
@@ -219,6 +248,7 @@ void nbm_reg_write(int addr, int data) {
 
 int nbm_reg_read(int addr, int *value) {
   *value = 0;
+  if (nbm.build == BUILD_TOWER && object_register(addr)) return 0;
   if (addr >= REG_PRESCALE && addr < REG_PRESCALE + 4 * NUM_ALGOS && (addr & 3) == 0) {
     *value = (int)nbm.prescale[(addr - REG_PRESCALE) / 4];
     return 1;
@@ -228,6 +258,9 @@ int nbm_reg_read(int addr, int *value) {
     return 1;
   }
   switch (addr) {
+    case REG_RESYNC_DELAY:
+      *value = (int)nbm.resync_delay;
+      return 1;
     case REG_LINK_EN:
       *value = (int)nbm.link_en;
       return 1;
@@ -252,6 +285,9 @@ int nbm_reg_read(int addr, int *value) {
     case REG_EPOCH:
       *value = nbm.epoch;
       return 1;
+    case REG_ABORT_COUNT:
+      *value = (int)nbm.abort_count;
+      return 1;
     case REG_MODEL_ADDR:
       *value = (int)((nbm.model_row << 4) | nbm.model_word);
       return 1;
@@ -268,18 +304,42 @@ int nbm_reg_read(int addr, int *value) {
 }
 
 void nbm_commit(void) {
+  int inactive = !nbm.active_bank;
   int row;
   for (row = 0; row < tree_rows(); row++)
-    memcpy(nbm.active[row], nbm.shadow[row], sizeof(nbm.active[row]));
+    memcpy(nbm.bank[inactive][row], nbm.shadow[row], sizeof(nbm.shadow[row]));
   for (row = ROW_BIAS; row <= ROW_LAST; row++)
-    memcpy(nbm.active[row], nbm.shadow[row], sizeof(nbm.active[row]));
+    memcpy(nbm.bank[inactive][row], nbm.shadow[row], sizeof(nbm.shadow[row]));
+  nbm.active_bank = inactive;
   nbm.epoch = (nbm.epoch + 1) & 0xFF;
   nbm.model_valid = 1;
   nbm.commit_pending = 0;
+  nbm.spy_committed = 1;
+}
+
+void nbm_commit_abort(void) {
+  if (!nbm.commit_pending) return;
+  if (nbm.abort_count < ABORT_COUNT_MAX) nbm.abort_count++;
+}
+
+int nbm_commit_pending(void) {
+  return nbm.commit_pending;
+}
+
+int nbm_abort_count(void) {
+  return (int)nbm.abort_count;
 }
 
 int nbm_epoch(void) {
   return nbm.epoch;
+}
+
+int nbm_bank(void) {
+  return nbm.active_bank;
+}
+
+int nbm_spy_committed(void) {
+  return nbm.spy_committed;
 }
 
 int nbm_model_valid(void) {
@@ -418,8 +478,8 @@ int nbm_sat_score(int sum) {
 /* scores */
 
 static void active_record(int tree, uint32_t *record) {
-  memcpy(record, nbm.active[2 * tree], WORDS_PER_ROW * 4);
-  memcpy(record + WORDS_PER_ROW, nbm.active[2 * tree + 1], WORDS_PER_ROW * 4);
+  memcpy(record, active_row(2 * tree), WORDS_PER_ROW * 4);
+  memcpy(record + WORDS_PER_ROW, active_row(2 * tree + 1), WORDS_PER_ROW * 4);
 }
 
 static void compute_scores(const uint32_t *features, int32_t *score) {
@@ -432,7 +492,7 @@ static void compute_scores(const uint32_t *features, int32_t *score) {
     for (c = 0; c < NUM_CLASSES; c++) score[c] = 0;
     return;
   }
-  for (c = 0; c < NUM_CLASSES; c++) sum[c] = sign_extend(get_bits(nbm.active[ROW_BIAS], 18 * c, 18), 18);
+  for (c = 0; c < NUM_CLASSES; c++) sum[c] = sign_extend(get_bits(active_row(ROW_BIAS), 18 * c, 18), 18);
   for (t = 0; t < nbm.num_trees; t++) {
     active_record(t, record);
     c = nbm.build == BUILD_TOWER ? 0 : nbm_tree_class_of(record);
@@ -485,7 +545,7 @@ static uint32_t raw_word(const int32_t *score) {
   uint32_t raw = 0;
   int a;
   for (a = 0; a < NUM_ALGOS; a++) {
-    const uint32_t *row = nbm.active[ROW_CUT_BASE + a / 8];
+    const uint32_t *row = active_row(ROW_CUT_BASE + a / 8);
     int base = 64 * (a % 8);
     int32_t cut_a = sign_extend(get_bits(row, base, 18), 18);
     uint32_t class_a = get_bits(row, base + 18, 2);

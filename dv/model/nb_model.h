@@ -24,10 +24,20 @@ void nbm_reg_write(int addr, int data);
    a MODEL_DATA read advances MODEL_ADDR */
 int nbm_reg_read(int addr, int *value);
 
-/* the commit took effect: shadow to active, epoch + 1, model valid */
+/* the commit took effect: the shadow is copied into the inactive bank, which becomes active,
+   epoch + 1, model valid, and the spy's committed flag is set */
 void nbm_commit(void);
 
+/* a window ended with the commit pending: ABORT_COUNT + 1 (saturating), the commit stays pending */
+void nbm_commit_abort(void);
+
+int nbm_commit_pending(void);
+int nbm_abort_count(void);
 int nbm_epoch(void);
+int nbm_bank(void);
+
+/* SPY_STATUS.committed: set by every commit, cleared by SPY_CTRL.ARM */
+int nbm_spy_committed(void);
 int nbm_model_valid(void);
 int nbm_prescale_counter(int algo);
 

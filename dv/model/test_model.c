@@ -6,16 +6,21 @@
 
 enum {
   REG_CTRL = 0x008,
+  REG_RESYNC_DELAY = 0x014,
   REG_LINK_EN = 0x01C,
   REG_HT_THRESHOLD = 0x028,
   REG_DEFAULT_WORD = 0x02C,
   REG_DEFAULT_ACCEPT = 0x030,
   REG_MASK = 0x034,
   REG_VETO = 0x038,
+  REG_DR2_SHIFT = 0x03C,
+  REG_EPOCH = 0x048,
+  REG_ABORT_COUNT = 0x04C,
   REG_MODEL_ADDR = 0x060,
   REG_MODEL_DATA = 0x064,
   REG_PRESCALE = 0x100,
-  REG_SINE = 0x400
+  REG_SINE = 0x400,
+  REG_SPY_CTRL = 0xA00
 };
 
 static int checks;
@@ -666,6 +671,79 @@ static void test_model_addr(void) {
   check_int("model still valid", nbm_model_valid(), 1);
 }
 
+static void test_banks(void) {
+  uint32_t features[32] = {0};
+  int32_t score[4];
+  int bias[4] = {10, 20, 30, 40};
+  int value, k;
+
+  /* each commit fills the inactive bank and flips to it, aborts change nothing */
+  nbm_init(0, 8);
+  check_int("bank after reset", nbm_bank(), 0);
+  write_bias(bias);
+  nbm_reg_write(REG_CTRL, 4);
+  nbm_commit_abort();
+  check_int("abort keeps the commit pending", nbm_commit_pending(), 1);
+  check_int("abort keeps the model invalid", nbm_model_valid(), 0);
+  nbm_commit();
+  check_int("first commit fills bank 1", nbm_bank(), 1);
+  check_int("bank is epoch bit 0", nbm_bank(), nbm_epoch() & 1);
+  check_int("one abort counted", nbm_reg_read(REG_ABORT_COUNT, &value) && value == 1, 1);
+  bias[0] = -10;
+  write_bias(bias);
+  scores_of(features, score);
+  check_int("shadow write leaves the active bank", score[0], 10);
+  nbm_reg_write(REG_CTRL, 4);
+  nbm_commit_abort();
+  nbm_commit_abort();
+  scores_of(features, score);
+  check_int("aborted copy leaves the active bank", score[0], 10);
+  nbm_commit();
+  scores_of(features, score);
+  check_int("second commit fills bank 0", nbm_bank(), 0);
+  check_int("second commit bias", score[0], -10);
+  check_int("three aborts counted", nbm_abort_count(), 3);
+  check_int("epoch after two commits", nbm_reg_read(REG_EPOCH, &value) && value == 2, 1);
+
+  /* an abort without a pending commit is not counted, and the count saturates */
+  nbm_commit_abort();
+  check_int("abort without a commit", nbm_abort_count(), 3);
+  nbm_reg_write(REG_CTRL, 4);
+  for (k = 0; k < 70000; k++) nbm_commit_abort();
+  check_int("abort count saturates", nbm_abort_count(), 0xFFFF);
+
+  /* the spy's committed flag */
+  nbm_init(0, 8);
+  check_int("committed after reset", nbm_spy_committed(), 0);
+  nbm_commit();
+  check_int("committed after a commit", nbm_spy_committed(), 1);
+  nbm_reg_write(REG_SPY_CTRL, 0x4);
+  check_int("committed kept by other spy writes", nbm_spy_committed(), 1);
+  nbm_reg_write(REG_SPY_CTRL, 0x5);
+  check_int("committed cleared by arm", nbm_spy_committed(), 0);
+
+  /* resync delay limits */
+  check_int("resync delay reset value", nbm_reg_read(REG_RESYNC_DELAY, &value) && value == 20, 1);
+  nbm_reg_write(REG_RESYNC_DELAY, 16);
+  nbm_reg_read(REG_RESYNC_DELAY, &value);
+  check_int("resync delay 16 refused", value, 20);
+  nbm_reg_write(REG_RESYNC_DELAY, 17);
+  nbm_reg_read(REG_RESYNC_DELAY, &value);
+  check_int("resync delay 17", value, 17);
+  nbm_reg_write(REG_RESYNC_DELAY, 0x1FF);
+  nbm_reg_read(REG_RESYNC_DELAY, &value);
+  check_int("resync delay 255", value, 255);
+
+  /* object feature registers are absent in the tower build */
+  nbm_init(1, 8);
+  nbm_reg_write(REG_HT_THRESHOLD, 5);
+  nbm_reg_write(REG_DR2_SHIFT, 5);
+  nbm_reg_write(REG_SINE, 5);
+  check_int("tower threshold unmapped", nbm_reg_read(REG_HT_THRESHOLD, &value) || value != 0, 0);
+  check_int("tower shift unmapped", nbm_reg_read(REG_DR2_SHIFT, &value) || value != 0, 0);
+  check_int("tower sine unmapped", nbm_reg_read(REG_SINE + 4 * 255, &value) || value != 0, 0);
+}
+
 static void test_monitor(void) {
   uint32_t due;
   int accept, k;
@@ -702,6 +780,7 @@ int main(void) {
   test_veto_mask();
   test_event();
   test_model_addr();
+  test_banks();
   test_monitor();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0 && checks > 0) {
