@@ -14,6 +14,7 @@ localparam bit [11:0] RegDefaultWord = 12'h02C;
 localparam bit [11:0] RegDefaultAccept = 12'h030;
 localparam bit [11:0] RegMask = 12'h034;
 localparam bit [11:0] RegVeto = 12'h038;
+localparam bit [11:0] RegDr2Shift = 12'h03C;
 localparam bit [11:0] RegIntCause = 12'h040;
 localparam bit [11:0] RegIntEnable = 12'h044;
 localparam bit [11:0] RegEpoch = 12'h048;

@@ -2,8 +2,9 @@ typedef struct {
   bit     pending;
   bit     copying;
   longint pending_from;
-  longint copy_end;
-  longint free_from;
+  longint copy_start;
+  longint last_row;
+  longint epoch_change;
   int     aborts;
   int     dones;
 } commit_state_t;
@@ -31,6 +32,7 @@ class nb_env;
   longint           reset_release;
   bit               in_reset;
   longint           ready_cycle;
+  bit               reset_probe;
 
   // register mirror
   int               orbit_len;
@@ -55,8 +57,8 @@ class nb_env;
   int               crossing_history[longint];
   bit               window_prev;
 
-  // commit, in an early and a late reading of the in-flight rule
-  commit_state_t    commit[2];
+  // commit
+  commit_state_t    commit;
   bit               model_valid;
 
   // upstream
@@ -104,6 +106,7 @@ class nb_env;
   longint           play_first_slot;
   spy_entry_t       play_queue[$];
   longint           play_end_cycle;
+  int               replay_changed;
 
   // monitor windows as the reader sees them
   int               mon_window;
@@ -194,7 +197,7 @@ class nb_env;
     restart_slot = -1;
     crossing_history.delete();
     window_prev = 0;
-    foreach (commit[v]) commit[v] = '{default: 0};
+    commit = '{default: 0};
     model_valid = 0;
     foreach (refs[l]) refs[l].reset();
     board.reset();
@@ -255,6 +258,7 @@ class nb_env;
     if (in_reset) begin
       bus.psel = 1'b0;
       bus.penable = 1'b0;
+      if (reset_probe && reset_release < 0) probe_apb();
     end else apb.drive(cycle);
     foreach (links[l]) beats[l] = links[l].drive(cycle);
     bus.spy_tready = spy_ready_percent >= 100 ? 1'b1 : spy_rng.chance(spy_ready_percent);
@@ -262,6 +266,16 @@ class nb_env;
     if (in_reset) return;
     if (rise) resync_event(cycle);
     if (enabled) foreach (refs[l]) refs[l].observe(cycle, beats[l]);
+  endfunction
+
+  // writes of all ones to CTRL and MASK, held on the bus while the block is in reset
+  function void probe_apb();
+    bus.psel = 1'b1;
+    bus.penable = cycle % 2 == 1;
+    bus.pwrite = 1'b1;
+    bus.paddr = cycle % 4 < 2 ? RegCtrl : RegMask;
+    bus.pwdata = '1;
+    bus.pstrb = '1;
   endfunction
 
   function void sample();
@@ -274,7 +288,9 @@ class nb_env;
       check(bus.spy_tvalid !== 1'b1, "spy_tvalid_o high in reset");
       return;
     end
-    if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    if (cycle == ready_cycle)
+      check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
+    else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
     if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");
@@ -303,6 +319,7 @@ class nb_env;
     while ((cycle + 1) % 4 != release_phase) wait_cycles(1);
     reset_release = cycle + 1;
     ready_cycle = reset_release + 2;
+    commit.epoch_change = ready_cycle;
     // a well-formed record straddles the end of reset, it must be taken and discarded
     for (int l = 0; l < TbLinks; l++)
       for (int b = 0; b < 4; b++) begin
@@ -329,7 +346,9 @@ class nb_env;
 
   function bit mapped(bit [11:0] addr);
     if (addr[1:0] != 0) return 0;
-    if (addr <= RegVeto || addr inside {RegIntCause, RegIntEnable}) return 1;
+    if (TbBuild == BuildTower && (addr inside {RegHtThreshold, RegDr2Shift} ||
+                                  (addr >= RegSine && addr < RegSine + 1024))) return 0;
+    if (addr <= RegDr2Shift || addr inside {RegIntCause, RegIntEnable}) return 1;
     if (addr >= RegEpoch && addr <= RegModelData) return 1;
     if (addr >= RegLinkStatus && addr < RegLinkStatus + 4 * TbLinks) return 1;
     if (addr >= RegLinkErrors && addr < RegLinkErrors + 4 * TbLinks) return 1;
@@ -343,17 +362,18 @@ class nb_env;
 
   function bit expect_refusal(nb_apb_txn txn);
     bit busy_commit;
-    busy_commit = commit[0].pending || commit[0].copying;
+    busy_commit = commit.pending || commit.copying;
     if (!mapped(txn.addr)) return 1;
     if (txn.addr == RegModelData) begin
       if (!row_exists(model_row)) return 1;
       if (txn.write && (txn.strb != 4'hF || busy_commit)) return 1;
-      if (!txn.write && commit[0].copying) return 1;
+      if (!txn.write && commit.copying) return 1;
     end
     if (txn.write && timing_register(txn.addr) && enabled) return 1;
     if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
                                                  txn.data[12:0] > OrbitLenMax)) return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
+    if (txn.write && txn.addr == RegResyncDelay && txn.data[7:0] < ResyncDelayMin) return 1;
     if (txn.write && txn.addr == RegSpyCtrl) begin
       if ((txn.data & (SpyRead | SpyPlay)) != 0 && (!spy_stopped || spy_reading || play_active))
         return 1;
@@ -365,8 +385,6 @@ class nb_env;
 
   function void apb_done(nb_apb_txn txn);
     bit refuse;
-    if (txn.addr == RegModelData && commit[0].pending != commit[1].pending)
-      fail("commit pending state depends on the in-flight reading, adjust the test");
     refuse = expect_refusal(txn);
     check(txn.waits == (!txn.write && txn.addr == RegModelData ? 1 : 0),
           $sformatf("%s 0x%03h took %0d wait states", txn.write ? "write" : "read", txn.addr,
@@ -408,6 +426,8 @@ class nb_env;
           enabled = 1;
           foreach (refs[l]) refs[l].unlock();
         end else if (!txn.data[0] && enabled) begin
+          if (running && window_prev) window_end("disable");
+          window_prev = 0;
           enabled = 0;
           running = 0;
           run_known = 0;
@@ -415,12 +435,10 @@ class nb_env;
           foreach (refs[l]) refs[l].unlock();
         end
         if (txn.data[1]) resync_event(txn.done_cycle);
-        if (txn.data[2])
-          foreach (commit[v])
-            if (!commit[v].pending && !commit[v].copying) begin
-              commit[v].pending = 1;
-              commit[v].pending_from = txn.done_cycle + 1;
-            end
+        if (txn.data[2] && !commit.pending) begin
+          commit.pending = 1;
+          commit.pending_from = txn.done_cycle + 1;
+        end
       end
       default: ;
     endcase
@@ -525,41 +543,42 @@ class nb_env;
     restart_slot = read_slot_after(at + delay);
   endfunction
 
-  // commit engine, both readings
+  // commit engine, after the read of this cycle
   function void commit_step();
     longint slot;
-    bit     open;
-    for (int v = 0; v < 2; v++) begin
-      if (commit[v].copying && cycle == commit[v].copy_end) begin
-        commit[v].copying = 0;
-        commit[v].pending = 0;
-        commit[v].dones++;
-        if (v == 0) begin
-          nbm_commit();
-          model_valid = 1;
-          cause_seen[IrqCommitDone] = 1;
-          $display("cycle %0d: commit copy finished", cycle);
-        end
-      end
-      if (!running || cycle < base) continue;
-      slot = (cycle - base) / 4;
-      open = window_open(slot);
-      if (commit[v].pending && !commit[v].copying && cycle >= commit[v].pending_from && open &&
-          restart_slot < 0 && cycle >= commit[v].free_from && !play_active &&
-          window_left(cycle) >= int'(num_rows) + 2) begin
-        // the first row is written 2 cycles after the start
-        commit[v].copying = 1;
-        commit[v].copy_end = cycle + num_rows + 1;
-        if (v == 0) $display("cycle %0d: commit copy starts", cycle);
-      end
+    if (commit.copying && cycle == commit.last_row + 1) begin
+      // the epoch changes in the cycle after the last row, events read from the next cycle see it
+      commit.copying = 0;
+      commit.pending = 0;
+      commit.dones++;
+      commit.epoch_change = cycle;
+      nbm_commit();
+      model_valid = 1;
+      cause_seen[IrqCommitDone] = 1;
+      $display("cycle %0d: commit copy finished, epoch %0d", cycle, nbm_epoch());
+    end
+    if (!running || cycle < base) return;
+    slot = (cycle - base) / 4;
+    if (commit.pending && !commit.copying && cycle >= commit.pending_from && window_open(slot) &&
+        restart_slot < 0 && !play_active && cycle - commit.epoch_change >= LatencySpec - 2 &&
+        window_left(cycle) >= int'(num_rows) + 2) begin
+      // the first row is written 2 cycles after the start
+      commit.copying = 1;
+      commit.copy_start = cycle;
+      commit.last_row = cycle + num_rows + 1;
+      $display("cycle %0d: commit copy starts", cycle);
     end
   endfunction
 
-  function void agree(string where);
-    if (commit[0].pending != commit[1].pending || commit[0].copying != commit[1].copying ||
-        commit[0].aborts != commit[1].aborts || commit[0].dones != commit[1].dones)
-      fail($sformatf("commit outcome at %s depends on the in-flight reading, adjust the test",
-                     where));
+  // the window closed, a restart ended it or the block was disabled
+  function void window_end(string why);
+    if (!commit.pending || commit.pending_from >= cycle) return;
+    if (commit.copying && commit.last_row < cycle) return;
+    commit.copying = 0;
+    commit.aborts++;
+    nbm_commit_abort();
+    cause_seen[IrqCommitAbort] = 1;
+    $display("cycle %0d: commit aborted by %s", cycle, why);
   endfunction
 
   // phase 0 of every slot: restart, window, read
@@ -581,14 +600,8 @@ class nb_env;
     if (crossing_history.exists(slot - 64)) crossing_history.delete(slot - 64);
     mon_slot(slot, restart_now);
     open = window_open(slot);
-    if (window_prev && !open) begin
-      foreach (commit[v]) if (commit[v].pending && !commit[v].copying) commit[v].aborts++;
-      if (commit[0].pending && !commit[0].copying) begin
-        cause_seen[IrqCommitAbort] = 1;
-        $display("cycle %0d: window closed with the commit pending", cycle);
-      end
-      agree("window close");
-    end
+    if (window_prev && restart_now) window_end("a resync restart");
+    else if (window_prev && !open) window_end("the window close");
     window_prev = open;
     read_event(slot, open);
   endfunction
@@ -626,8 +639,7 @@ class nb_env;
       return;
     end
     if (open && !delivered) return;
-    agree("event read");
-    if (!model_valid || commit[0].copying) cause[CauseModel] = 1;
+    if (!model_valid) cause[CauseModel] = 1;
     nbm_event(payload, int'(cause), 0, 32'h0, word, accept, error, epoch, scores, due);
     events_read++;
     total_events++;
@@ -679,7 +691,6 @@ class nb_env;
       spy_total++;
       if (spy_stop_on_error && error) spy_capturing = 0;
     end
-    foreach (commit[v]) commit[v].free_from = cycle - 2 + LatencySpec + (v ? out_delay + 4 : 0);
   endfunction
 
   // upstream: each slot is planned 7 slots ahead of its read
@@ -766,6 +777,7 @@ class nb_env;
 
   // register setup and model load
   task load_sine();
+    if (TbBuild == BuildTower) return;
     for (int i = 0; i < SineEntries; i++)
       post(RegSine + 12'(4 * i), 32'($rtoi($floor(65535.0 * $sin(2.0 * 3.141592653589793 *
                                                                   (4.0 * i + 2.0) / 4096.0) + 0.5))));
@@ -810,8 +822,8 @@ class nb_env;
 
   task check_status();
     bit [31:0] expected;
-    expected = 32'(running) | 32'(commit[0].pending) << 1 | 32'(commit[0].copying) << 2 |
-        32'(model_valid) << 3 | 32'(restart_slot >= 0) << 4 | 32'(commit[0].dones % 256) << 8;
+    expected = 32'(running) | 32'(commit.pending) << 1 | 32'(commit.copying) << 2 |
+        32'(model_valid) << 3 | 32'(restart_slot >= 0) << 4 | 32'(commit.dones % 256) << 8;
     read_check(RegStatus, expected, 32'hFF1F, "STATUS");
   endtask
 
@@ -942,21 +954,35 @@ class nb_env;
   function void replay(longint slot);
     spy_entry_t entry;
     expect_t    item;
+    bit [31:0]  word;
+    bit         accept;
+    bit         error;
+    int         epoch;
+    bit [71:0]  scores;
+    bit [31:0]  due;
     entry = play_queue.pop_front();
+    // the model of the current epoch with the captured due vector, which equals the original
+    // decision while no commit has completed since the arm
+    nbm_event(entry.payload, int'(entry.cause), 1, entry.due, word, accept, error, epoch, scores,
+              due);
+    if (!nbm_spy_committed() && (word != entry.word || accept != entry.accept ||
+                                 error != entry.error))
+      fail($sformatf("model replay of slot %0d differs from its capture with no commit since",
+                     entry.slot));
+    if (word != entry.word || accept != entry.accept) replay_changed++;
     item.slot = slot;
     item.read_cycle = cycle;
     item.due = cycle - 2 + LatencySpec + out_delay;
     item.last_beat = -1;
     item.crossing = 12'(crossing_at(slot));
-    item.word = entry.word;
-    item.accept = entry.accept;
-    item.error = entry.error;
-    item.epoch = 8'(nbm_epoch());
-    item.score = 0;
-    item.check_score = 0;
+    item.word = word;
+    item.accept = accept;
+    item.error = error;
+    item.epoch = 8'(epoch);
+    item.score = scores;
+    item.check_score = !error;
     item.playback = 1;
     board.push(item);
-    foreach (commit[v]) commit[v].free_from = cycle - 2 + LatencySpec + (v ? out_delay + 4 : 0);
     if (play_queue.size() == 0) begin
       play_active = 0;
       play_end_cycle = cycle;

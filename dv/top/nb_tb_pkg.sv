@@ -7,5 +7,6 @@ package nb_tb_pkg;
   `include "nb_tb_ref.svh"
   `include "nb_tb_env.svh"
   `include "nb_tb_models.svh"
+  `include "nb_tb_tests_model.svh"
   `include "nb_tb_tests.svh"
 endpackage

@@ -6,10 +6,12 @@ class nb_tests;
   bit              mon_run;
   int              mon_checked;
   int              mon_early_checked;
+  nb_tests_model   more;
 
   function new(nb_env env);
     this.env = env;
     builder = new(env.rng, env.num_trees);
+    more = new(this);
     // the bench folder comes from the include path, the cases sit beside it under dv
     cases = {parent(parent(BenchFile)), "/tests/cases"};
     void'($value$plusargs("cases=%s", cases));
@@ -36,7 +38,8 @@ class nb_tests;
   endfunction
 
   task run(string name);
-    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4"})) begin
+    if (TbBuild == BuildTower &&
+        !(name inside {"uc1", "directed", "uc2", "uc4", "commit_resync", "unmapped"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -50,6 +53,14 @@ class nb_tests;
       "model_cause": model_cause();
       "uc4": uc4();
       "uc4_mon": uc4_mon();
+      "commit_resync": more.commit_resync();
+      "commit_traffic": more.commit_traffic();
+      "uc2_resync": more.uc2_resync();
+      "spy_commit": more.spy_commit();
+      "reset_ready": more.reset_ready();
+      "lead3_resync": more.lead3_resync();
+      "unmapped": more.unmapped();
+      "dr2_shift": more.dr2_shift();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
@@ -89,7 +100,7 @@ class nb_tests;
   task decision_setup(bit random_prescales);
     bit [31:0] mask;
     bit [31:0] veto;
-    env.write(RegHtThreshold, 16'(env.rng.below(3000)));
+    if (TbBuild == BuildObject) env.write(RegHtThreshold, 16'(env.rng.below(3000)));
     env.write(RegDefaultWord, env.rng.word());
     env.write(RegDefaultAccept, env.rng.below(2));
     mask = env.rng.word() & env.rng.word() & env.rng.word();
@@ -139,8 +150,8 @@ class nb_tests;
     env.check_causes();
     env.read_check(RegEventCount, env.events_read, 32'hFFFFFFFF, "EVENT_COUNT");
     env.read_check(RegErrorCount, env.errored_read, 32'hFFFFFFFF, "ERROR_COUNT");
-    env.read_check(RegAbortCount, env.commit[0].aborts, 32'hFFFF, "ABORT_COUNT");
-    env.read_check(RegEpoch, env.commit[0].dones % 256, 32'hFF, "EPOCH");
+    env.read_check(RegAbortCount, nbm_abort_count(), 32'hFFFF, "ABORT_COUNT");
+    env.read_check(RegEpoch, env.commit.dones % 256, 32'hFF, "EPOCH");
   endtask
 
   // use case 1: 20,000 random events at full rate
@@ -211,8 +222,8 @@ class nb_tests;
 
   task refusals_disabled();
     bit [31:0] value;
-    env.refused(0, 12'h03C, 0);
-    env.refused(1, 12'h03C, 32'hFFFF_FFFF);
+    env.refused(0, 12'h070, 0);
+    env.refused(1, 12'h070, 32'hFFFF_FFFF);
     env.refused(0, 12'h0A0, 0);
     if (TbLinks == 1) begin
       env.refused(0, RegLinkStatus + 4, 0);
@@ -244,7 +255,7 @@ class nb_tests;
     env.load_sine();
     decision_setup(1);
     ht_threshold = 777;
-    env.write(RegHtThreshold, ht_threshold);
+    if (TbBuild == BuildObject) env.write(RegHtThreshold, ht_threshold);
     crafted_events(events, ht_threshold);
     foreach (events[e]) begin
       bit [1023:0] vector;
@@ -352,7 +363,7 @@ class nb_tests;
     next_model = 0;
     // one new model per orbit, written while events flow
     for (int orbit = 0; orbit < long_orbits - 1; orbit++) begin
-      while (env.commit[0].dones != orbit + 1 || env.commit[1].dones != orbit + 1) env.wait_cycles(1);
+      while (env.commit.dones != orbit + 1) env.wait_cycles(1);
       env.load_model(case_model(names[next_model % names.size()]));
       next_model++;
       env.check(env.cycle < env.base + 4 * (orbit_slots * (orbit + 1) - 4),
@@ -363,9 +374,9 @@ class nb_tests;
         opens = env.base + 4 * orbit_slots * (orbit + 1);
         wait (env.cycle >= opens - 3);
         env.write(RegCtrl, CtrlEnable | CtrlCommit);
-        env.check(env.commit[0].pending_from == opens,
+        env.check(env.commit.pending_from == opens,
                   $sformatf("commit pending from cycle %0d, window opens at %0d",
-                            env.commit[0].pending_from, opens));
+                            env.commit.pending_from, opens));
       end else env.write(RegCtrl, CtrlEnable | CtrlCommit);
       env.refused(1, RegModelData, 32'hDEAD_BEEF);
       env.check_status();
@@ -373,7 +384,7 @@ class nb_tests;
     env.stop_run();
     env.drain();
     counters_check();
-    expected_epoch = env.commit[0].dones;
+    expected_epoch = env.commit.dones;
     env.check(expected_epoch == long_orbits, $sformatf("%0d commits in %0d orbits",
                                                        expected_epoch, long_orbits));
 
@@ -389,8 +400,8 @@ class nb_tests;
     env.stop_run();
     env.drain();
     counters_check();
-    env.check(env.commit[0].aborts == 2, $sformatf("%0d aborts expected by the testbench",
-                                                   env.commit[0].aborts));
+    env.check(env.commit.aborts == 2, $sformatf("%0d aborts expected by the testbench",
+                                                   env.commit.aborts));
     env.read_check(RegIntCause, 32'h2, 32'h3, "INT_CAUSE after short windows");
     env.read_check(RegStatus, 32'h2, 32'h6, "STATUS commit pending after aborts");
 
@@ -402,7 +413,7 @@ class nb_tests;
     env.stop_run();
     env.drain();
     counters_check();
-    env.check(env.commit[0].dones == expected_epoch + 1, "retry did not commit");
+    env.check(env.commit.dones == expected_epoch + 1, "retry did not commit");
     env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
     print_summary();
     check_latency();
@@ -571,6 +582,7 @@ class nb_tests;
     timing(4080, 0, 80, 0, 4'hF);
     env.load_sine();
     env.write(RegHtThreshold, 100);
+    env.write(RegDr2Shift, 6);
     env.write(RegDefaultWord, env.rng.word());
     env.write(RegDefaultAccept, 1);
     env.write(RegMask, 0);
@@ -670,7 +682,7 @@ class nb_tests;
     env.check(compared == 4 * payloads.size(), $sformatf("%0d scores compared", compared));
   endtask
 
-  // events read while a copy runs, and before the first commit, carry the model cause
+  // the model cause before the first commit, and none for events read during a later copy
   task model_cause();
     int     orbit_slots = 2400;
     int     window_start = 40;
@@ -684,17 +696,16 @@ class nb_tests;
     env.send_links = 4'hF;
     env.first_slot = 4;
     env.last_slot = 2 * orbit_slots + 30;
-    // The copy starts at most 5 cycles after the last decision before the window and its last
-    // row lands 262 cycles later. Window slots 0 to 5 and 69 to 71 stay empty so that no event
-    // is read near either end, where the in-flight rule leaves the cycle open.
+    // The first copy starts as the window opens and the epoch changes 263 cycles later, after
+    // the read of window slot 65. Window slots 0 to 5 and 69 to 71 stay empty.
     for (int orbit = 0; orbit < 2; orbit++) begin
       longint opens = orbit * orbit_slots + window_start;
       for (int k = 6; k <= 68; k++) env.intrude[opens+k] = 1;
       for (int k = 72; k < 80; k++) env.intrude[opens+k] = 1;
     end
     env.start_run(0, 1);
-    while (env.commit[0].dones != 1 || env.commit[1].dones != 1) env.wait_cycles(1);
-    env.check(env.cause_count[CauseModel] == window_start + 63,
+    while (env.commit.dones != 1) env.wait_cycles(1);
+    env.check(env.cause_count[CauseModel] == window_start + 60,
               $sformatf("%0d events with the model cause after the first copy",
                         env.cause_count[CauseModel]));
     env.load_model(case_model("ens_rand_6.hex"));
@@ -704,8 +715,8 @@ class nb_tests;
     env.stop_run();
     env.drain();
     print_summary();
-    expected_model = window_start + 2 * 63;
-    env.check(env.commit[0].dones == 2, $sformatf("%0d commits", env.commit[0].dones));
+    expected_model = window_start + 60;
+    env.check(env.commit.dones == 2, $sformatf("%0d commits", env.commit.dones));
     env.check(env.cause_count[CauseModel] == expected_model,
               $sformatf("%0d events with the model cause, %0d planned",
                         env.cause_count[CauseModel], expected_model));
@@ -845,11 +856,12 @@ class nb_tests;
     env.write(RegIntCause, 32'h80);
   endtask
 
-  // spy status bits 3:0 and the entry count
+  // spy status bits 3:0, the committed bit and the entry count
   task spy_status_check(bit [3:0] flags, string what);
     int entries;
     entries = env.spy_ring.size();
-    env.read_check(RegSpyStatus, 32'(entries) << 16 | 32'(flags), 32'h03FF_000F, what);
+    env.read_check(RegSpyStatus, 32'(entries) << 16 | 32'(nbm_spy_committed()) << 4 | 32'(flags),
+                   32'h03FF_001F, what);
   endtask
 
   // use case 4: capture, readout and playback, with a commit held back by the playback
@@ -896,7 +908,7 @@ class nb_tests;
     fork
       mon_checker();
     join_none
-    while (env.commit[0].dones != 1) env.wait_cycles(1);
+    while (env.commit.dones != 1) env.wait_cycles(1);
     load_model_paced(case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_2.hex"));
 
     // capture across a ring wrap, stopped by SPY_CTRL.STOP
@@ -942,8 +954,8 @@ class nb_tests;
     play_orbit = (env.cycle - env.base) / (4 * orbit_slots) + 2;
     env.write(RegSpyStart, 300);
     env.write(RegSpyLen, 200);
-    aborts_before = env.commit[0].aborts;
-    dones_before = env.commit[0].dones;
+    aborts_before = env.commit.aborts;
+    dones_before = env.commit.dones;
     command_at(RegCtrl, CtrlEnable | CtrlCommit, play_orbit * orbit_slots + 290, 2);
     command_at(RegSpyCtrl, SpyPlay, play_orbit * orbit_slots + 298, 2);
     env.check(env.play_active, "playback was refused");
@@ -953,13 +965,13 @@ class nb_tests;
     while (env.play_active) env.wait_cycles(1);
     $display("cycle %0d: playback read its last entry", env.cycle);
     poll(RegSpyStatus, 3, 0, 100, "playback end");
-    env.check(env.commit[0].pending && env.commit[0].dones == dones_before,
+    env.check(env.commit.pending && env.commit.dones == dones_before,
               "commit did not wait for the playback");
-    env.check(env.commit[0].aborts == aborts_before + 1,
-              $sformatf("%0d aborts during the playback", env.commit[0].aborts - aborts_before));
+    env.check(env.commit.aborts == aborts_before + 1,
+              $sformatf("%0d aborts during the playback", env.commit.aborts - aborts_before));
     env.read_check(RegIntCause, 32'h82, 32'h82, "SPY_DONE and COMMIT_ABORT after the playback");
     env.check_status();
-    while (env.commit[0].dones == dones_before) env.wait_cycles(1);
+    while (env.commit.dones == dones_before) env.wait_cycles(1);
     env.check(env.cycle > env.play_end_cycle + 4 * (orbit_slots - 200),
               "commit completed in the window of the playback");
     env.check_status();
