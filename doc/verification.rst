@@ -57,14 +57,55 @@ Bench                  What it checks
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
-                       cases, events during a copy, spy and monitors
-``top_twr``            use cases 1 and 2 of the tower build, directed corner cases
+                       cases, the model cause before the first commit, spy and
+                       monitors, and the tests of the commit, reset and register rules
+                       listed below
+``top_twr``            use cases 1 and 2 of the tower build, directed corner cases, a
+                       restart in mid-copy, the unmapped feature registers
 =====================  ===============================================================
+
+The commit, reset and register rules are covered by these top-level tests:
+
+====================================  ========================================================
+Test                                  What it checks
+====================================  ========================================================
+``commit_resync`` (both builds)       a resync restart in mid-copy aborts it, 100 events after
+                                      the restart use the old bank unerrored, and the next
+                                      window completes the commit
+``commit_traffic``                    traffic in every window slot while 7 copies run, the
+                                      epoch changing in each of the 4 slot phases, two copies
+                                      started by the in-flight rule right after a commit
+``uc2_resync``                        use case 2 with a restart in mid-copy, a restart before
+                                      the copy could start, a restart with traffic while a
+                                      model loads, and a restart in a window too short for the
+                                      copy; no event lost or duplicated
+``spy_commit``                        ``SPY_STATUS.committed``, playback after a commit
+                                      against the model of the current epoch, playback with no
+                                      commit equal to the originals, playback during a copy
+``reset_ready``                       writes, beats and a resync held on the ports in reset,
+                                      ``tready`` one cycle after reset ends, an access in the
+                                      first cycle, a reset in mid-copy with decisions in flight
+``lead3_resync``                      ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in
+                                      each slot phase, writes below 17 refused
+``dr2_shift``                         ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on
+                                      the deltaR codes of their target events
+``unmapped`` (tower build)            ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused
+                                      and read as 0, disabled and enabled
+====================================  ========================================================
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must
 have one bin.
+
+The top-level testbench predicts every commit from the specification: the
+cycle the copy starts, the abort when a window closes, a restart takes
+effect or the block is disabled, and the epoch change in the cycle after
+the last row. The reference model then evaluates each event with the bank
+of its epoch. A replayed event is evaluated by the model of the current
+epoch with its captured due vector, and it must equal its capture when no
+commit has completed since the capture was armed. The ``tready`` outputs
+are checked in every cycle of every top-level test.
 
 Planted test bugs
 -----------------
