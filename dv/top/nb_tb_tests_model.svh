@@ -352,6 +352,7 @@ class nb_tests_model;
   task spy_commit();
     int     orbit_slots = 400;
     int     changed;
+    int     aborts;
     longint orbit;
     tests.reset_block(0);
     tests.spy_status_check(4'h0, "SPY_STATUS after reset");
@@ -405,10 +406,11 @@ class nb_tests_model;
     env.load_model(variant(32));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     while (!env.commit.copying) env.wait_cycles(1);
+    aborts = env.commit.aborts;
     tests.command_at(RegSpyCtrl, SpyPlay, now_slot() + 5, 2);
     env.check(env.commit.copying && env.play_active, "playback did not start during the copy");
     wait_commits(3);
-    env.check(env.play_active && env.commit.aborts == 0,
+    env.check(env.play_active && env.commit.aborts == aborts,
               "the copy did not finish beside the playback");
     while (env.play_active) env.wait_cycles(1);
     tests.poll(RegSpyStatus, 3, 0, 100, "third playback end");
