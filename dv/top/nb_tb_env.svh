@@ -106,6 +106,7 @@ class nb_env;
   longint           play_first_slot;
   spy_entry_t       play_queue[$];
   longint           play_end_cycle;
+  longint           arm_cycle;
   int               replay_changed;
 
   // monitor windows as the reader sees them
@@ -553,6 +554,8 @@ class nb_env;
       commit.dones++;
       commit.epoch_change = cycle;
       nbm_commit();
+      // an arm in this cycle clears the committed bit that the commit sets
+      if (arm_cycle == cycle) nbm_reg_write(int'(RegSpyCtrl), int'(SpyArm));
       model_valid = 1;
       cause_seen[IrqCommitDone] = 1;
       $display("cycle %0d: commit copy finished, epoch %0d", cycle, nbm_epoch());
@@ -865,6 +868,7 @@ class nb_env;
       spy_total = 0;
       spy_capturing = 1;
       spy_stopped = 0;
+      arm_cycle = txn.done_cycle;
     end
     if (txn.data & SpyStop) spy_capturing = 0;
     if (txn.data & SpyRead) begin
