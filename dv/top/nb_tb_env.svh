@@ -289,6 +289,7 @@ class nb_env;
       check(bus.spy_tvalid !== 1'b1, "spy_tvalid_o high in reset");
       return;
     end
+    // tready rises one cycle after the logic leaves reset
     if (cycle == ready_cycle)
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
