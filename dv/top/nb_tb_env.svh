@@ -106,7 +106,6 @@ class nb_env;
   longint           play_first_slot;
   spy_entry_t       play_queue[$];
   longint           play_end_cycle;
-  longint           arm_cycle;
   int               replay_changed;
 
   // monitor windows as the reader sees them
@@ -294,6 +293,14 @@ class nb_env;
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
+    if (txn != null && commit_ends_now() && commit_access(txn)) begin
+      // the commit is over in this cycle, so the access sees it done, and a read in this cycle
+      // would still need the old bank
+      if (run_known && cycle >= base && (cycle - base) % 4 == 0)
+        fail($sformatf({"access to 0x%03h completes in the cycle of an epoch change and a ",
+                        "read, adjust the test"}, txn.addr));
+      commit_finish();
+    end
     if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");
     if (run_known) slot_step();
@@ -428,7 +435,7 @@ class nb_env;
           enabled = 1;
           foreach (refs[l]) refs[l].unlock();
         end else if (!txn.data[0] && enabled) begin
-          if (running && window_prev) window_end("disable");
+          if (running && window_prev) window_end("disable", txn.done_cycle);
           window_prev = 0;
           enabled = 0;
           running = 0;
@@ -545,22 +552,30 @@ class nb_env;
     restart_slot = read_slot_after(at + delay);
   endfunction
 
+  // the epoch changes in the cycle after the last row, events read from the next cycle see it
+  function bit commit_ends_now();
+    return commit.copying && cycle == commit.last_row + 1;
+  endfunction
+
+  function bit commit_access(nb_apb_txn txn);
+    return txn.addr == RegModelData || (txn.write && txn.addr inside {RegCtrl, RegSpyCtrl});
+  endfunction
+
+  function void commit_finish();
+    commit.copying = 0;
+    commit.pending = 0;
+    commit.dones++;
+    commit.epoch_change = cycle;
+    nbm_commit();
+    model_valid = 1;
+    cause_seen[IrqCommitDone] = 1;
+    $display("cycle %0d: commit copy finished, epoch %0d", cycle, nbm_epoch());
+  endfunction
+
   // commit engine, after the read of this cycle
   function void commit_step();
     longint slot;
-    if (commit.copying && cycle == commit.last_row + 1) begin
-      // the epoch changes in the cycle after the last row, events read from the next cycle see it
-      commit.copying = 0;
-      commit.pending = 0;
-      commit.dones++;
-      commit.epoch_change = cycle;
-      nbm_commit();
-      // an arm in this cycle clears the committed bit that the commit sets
-      if (arm_cycle == cycle) nbm_reg_write(int'(RegSpyCtrl), int'(SpyArm));
-      model_valid = 1;
-      cause_seen[IrqCommitDone] = 1;
-      $display("cycle %0d: commit copy finished, epoch %0d", cycle, nbm_epoch());
-    end
+    if (commit_ends_now()) commit_finish();
     if (!running || cycle < base) return;
     slot = (cycle - base) / 4;
     if (commit.pending && !commit.copying && cycle >= commit.pending_from && window_open(slot) &&
@@ -574,10 +589,10 @@ class nb_env;
     end
   endfunction
 
-  // the window closed, a restart ended it or the block was disabled
-  function void window_end(string why);
-    if (!commit.pending || commit.pending_from >= cycle) return;
-    if (commit.copying && commit.last_row < cycle) return;
+  // the window closed, a restart ended it or the block was disabled, and last was its last cycle
+  function void window_end(string why, longint last);
+    if (!commit.pending || commit.pending_from > last) return;
+    if (commit.copying && commit.last_row <= last) return;
     commit.copying = 0;
     commit.aborts++;
     nbm_commit_abort();
@@ -604,8 +619,8 @@ class nb_env;
     if (crossing_history.exists(slot - 64)) crossing_history.delete(slot - 64);
     mon_slot(slot, restart_now);
     open = window_open(slot);
-    if (window_prev && restart_now) window_end("a resync restart");
-    else if (window_prev && !open) window_end("the window close");
+    if (window_prev && restart_now) window_end("a resync restart", cycle - 1);
+    else if (window_prev && !open) window_end("the window close", cycle - 1);
     window_prev = open;
     read_event(slot, open);
   endfunction
@@ -869,7 +884,6 @@ class nb_env;
       spy_total = 0;
       spy_capturing = 1;
       spy_stopped = 0;
-      arm_cycle = txn.done_cycle;
     end
     if (txn.data & SpyStop) spy_capturing = 0;
     if (txn.data & SpyRead) begin

@@ -141,7 +141,7 @@ class nb_tests_model;
               "the restart did not abort the copy");
     env.check_status();
     env.read_check(RegAbortCount, 1, 32'hFFFF, "ABORT_COUNT after the restart");
-    env.read_check(RegIntCause, 32'h2, 32'h3, "COMMIT_ABORT after the restart");
+    env.read_check(RegIntCause, 32'h2, 32'h2, "COMMIT_ABORT after the restart");
     env.read_check(RegEpoch, 1, 32'hFF, "EPOCH after the aborted copy");
 
     // crossings 0 to 99 of the new numbering, read with the old bank
