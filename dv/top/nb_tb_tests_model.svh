@@ -32,7 +32,8 @@ class nb_tests_model;
   // a pin resync at cycle t, with the upstream starting its new numbering in the restart slot
   function longint resync_at(longint t);
     longint restart;
-    restart = env.read_slot_after(t + env.resync_delay);
+    // the first read cycle at or after t + RESYNC_DELAY
+    restart = (t + env.resync_delay - env.base + 3) / 4;
     env.check(t > env.cycle + 1 && env.base + 4 * restart - 32 > env.cycle,
               $sformatf("resync at cycle %0d planned too late", t));
     env.upstream_restarts.push_back(restart);
@@ -532,11 +533,12 @@ class nb_tests_model;
         env.check(env.errored_read == errored,
                   $sformatf("%0d events errored by a resync between records",
                             env.errored_read - errored));
-        for (int l = 0; l < 4; l++)
-          env.read_check(RegLinkStatus + 12'(4 * l),
-                         32'(env.refs[l].locked) << 10 | 32'(env.refs[l].lead) << 12 | 32'h200 |
-                             32'(env.refs[l].status_bits()), 32'h371F,
+        for (int l = 0; l < 4; l++) begin
+          env.check((env.link_status(l) & 32'h3710) == (32'h600 | 32'(env.lead[l]) << 12),
+                    $sformatf("alignment model has link %0d at 0x%08h", l, env.link_status(l)));
+          env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F,
                          $sformatf("LINK_STATUS %0d after a resync between records", l));
+        end
       end else
         env.check(env.cause_count[CauseResync] > flagged,
                   $sformatf("no record flagged by a resync in phase %0d", phases[k]));
