@@ -114,34 +114,37 @@ Commit, reset and register tests
 
 These top-level tests check the double-banked commit, the ports in reset
 and the registers added with them. Each compares every decision with the
-reference model at its cycle.
+reference model at its cycle. The last column is the CPU time of one run
+under ``make test`` on an 8-core machine shared with other jobs, with the
+bench already built.
 
-====================================  ========================================================
-Test                                  What it checks
-====================================  ========================================================
-``commit_resync`` (both builds)       a resync restart in mid-copy aborts it, 100 events after
-                                      the restart use the old bank unerrored, and the next
-                                      window completes the commit
-``commit_traffic``                    traffic in every window slot while 7 copies run, the
-                                      epoch changing in each of the 4 slot phases, two copies
-                                      started by the in-flight rule right after a commit
-``uc2_resync``                        use case 2 with a restart in mid-copy, a restart before
-                                      the copy could start, a restart with traffic while a
-                                      model loads, and a restart in a window too short for the
-                                      copy; no event lost or duplicated
-``spy_commit``                        ``SPY_STATUS.committed``, playback after a commit
-                                      against the model of the current epoch, playback with no
-                                      commit equal to the originals, playback during a copy
-``reset_ready``                       writes, beats and a resync held on the ports in reset,
-                                      ``tready`` one cycle after reset ends, an access in the
-                                      first cycle, a reset in mid-copy with decisions in flight
-``lead3_resync``                      ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in
-                                      each slot phase, writes below 17 refused
-``dr2_shift``                         ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on
-                                      the deltaR codes of their target events
-``unmapped`` (tower build)            ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused
-                                      and read as 0, disabled and enabled
-====================================  ========================================================
+===========================  =========================================================  =====
+Test                         What it checks                                             CPU s
+===========================  =========================================================  =====
+``top:commit_resync``        a resync restart in mid-copy aborts it, the 100 events     8
+                             after the restart use the old bank unerrored, and the
+                             next window completes the commit
+``top_twr:commit_resync``    the same in the tower build                                6
+``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
+                             epoch changing in each of the 4 slot phases, two copies
+                             started by the in-flight rule right after a commit
+``top:uc2_resync``           use case 2 with a restart in mid-copy, a restart before    26
+                             the copy could start, a restart with traffic while a
+                             model loads, and a restart in a window too short for
+                             the copy; no event lost or duplicated
+``top:spy_commit``           ``SPY_STATUS.committed``, playback after a commit against  14
+                             the model of the current epoch, playback with no commit
+                             equal to the originals, playback during a copy
+``top:reset_ready``          writes, beats and a resync held on the ports in reset,     13
+                             ``tready`` one cycle after reset ends, an access in the
+                             first cycle, a reset in mid-copy with decisions in flight
+``top:lead3_resync``         ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
+                             each slot phase, writes below 17 refused
+``top:dr2_shift``            ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
+                             the deltaR codes of their target events
+``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
+                             read as 0, disabled and enabled
+===========================  =========================================================  =====
 
 Link tests
 ----------
