@@ -7,6 +7,15 @@ was worked through as a concrete failing case, and the plan was changed
 where the case held. The last column names the test or run that covers
 the finding in this repository.
 
+The change from one active bank to two was reviewed in the same way, by
+one reviewer given the requirements and the changed plan. The row on a
+resync in mid-copy is the case that led to the change, and the last three
+rows are that review's findings. It showed no fault for a resync with a
+commit, playback started in mid-copy, a request in the last cycle before
+a window, back-to-back commits, a window closing on the last row, the
+first commit after reset, a reset in mid-copy, the shortest orbit, or 4
+against 128 trees.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
@@ -55,11 +64,23 @@ the finding in this repository.
      - high
      - Each link locks its lead. Records go to the slot at the lead, and a record whose ID differs is flagged.
      - ``unit/lnk:wrong_id``
-   * - A resync during a copy errors the events of the new numbering until the copy ends.
+   * - A resync whose restart falls in mid-copy ends the window while the only active bank is half overwritten, so the copy runs on outside the window and about 55 well-formed events after the restart are errored.
      - medium
-     - No copy starts while a restart is scheduled. A resync after the copy has started is not covered.
-     - Not fixed, listed in the known issues.
+     - The active model has two banks and a copy only writes the inactive one. A restart, a window close or a disable before the last row aborts the copy, the commit stays pending and the next window copies again. Events read during or after the aborted copy use the active bank and are not errored.
+     - ``top:commit_resync``, ``top_twr:commit_resync``, ``top:uc2_resync``, ``unit/mdl:restart_copy``, ``unit/mdl:disable_copy``
    * - A crossing ID that is ambiguous across a scheduled restart (old 0, 1, new 0, 1) went to the wrong slot.
      - high
      - The slot is chosen by the locked lead, and the ID only checks it.
      - ``unit/lnk:resync_ambiguous``
+   * - Traffic through a window while the copy runs: the bank flips at the read of slot R, but the epoch joined the tag at the first model read, about 9 cycles later, so events read at R-8 and R-4 were evaluated by the old model and carried the new epoch. The same held for the model valid bit at the first commit.
+     - medium
+     - Bank, epoch and model valid bit are stamped together at the read from one register, and every stage asserts that the bank equals bit 0 of the epoch.
+     - ``top:commit_traffic``, ``unit/lnk`` tag checks on every event, the epoch proofs of ``make formal``
+   * - A 66-crossing window with the commit pending from window cycle 3 leaves 261 cycles, which met a rule of one cycle per row, but the last row lands 2 cycles after the window closed, so a full copy ends as an abort.
+     - low
+     - The copy length is the row count plus the 2 cycles from the shadow read to the bus write, stated once in the specification.
+     - ``unit/mdl:last_start``, ``unit/mdl:close_on_last_row``, and the same at 4 trees in ``unit/mdl4``
+   * - Capture at epoch 5, then 256 commits bring the epoch back to 5 with another model, so a replay differs from its original although the epochs are equal.
+     - low
+     - A replay equals its original when no commit has completed since the capture was armed. ``SPY_STATUS.committed`` is set by every completed commit and cleared by ``ARM``.
+     - ``top:spy_commit``, ``unit/spy:committed``, ``unit/spy:committed_arm``
