@@ -119,7 +119,10 @@ These top-level tests check the double-banked commit, the ports in reset
 and the registers added with them. Each compares every decision with the
 reference model at its cycle. The last column is the CPU time of one run
 under ``make test`` on an 8-core machine shared with other jobs, with the
-bench already built.
+bench already built. The lead-3 test fails on the present RTL, which
+starts the run one slot late when ``RESYNC_DELAY`` is 17, and is listed in
+``dv/known_failing.txt``. Its time is that of a run with the plusarg
+``+resync_delay=18``, which passes.
 
 ===========================  =========================================================  =====
 Test                         What it checks                                             CPU s
