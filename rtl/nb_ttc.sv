@@ -55,6 +55,7 @@ module nb_ttc
   slot_count_t                        slots_left_q;
   slot_count_t                        slots_left_d;
   logic                               boundary;
+  logic                               resync_boundary;
   logic                               restart_now;
   logic                               restart_q;
 
@@ -99,7 +100,10 @@ module nb_ttc
   assign resync_slots = resync_reach[SlotCountWidth+1:PhaseWidth];
 
   // slot boundary and restart
+  // The run-start resync places its own cycle at resync_phase, so when that is the last phase of
+  // a slot the cycle is a boundary of the new grid and already counts toward the restart.
   assign boundary = phase_valid_q && (phase_q == phase_t'(SlotCycles - 1));
+  assign resync_boundary = resync_phase == phase_t'(SlotCycles - 1);
   assign restart_now = boundary && pending_q && (slots_left_q == slot_count_t'(1)) && !resync_now;
 
   always_comb begin
@@ -121,7 +125,7 @@ module nb_ttc
       phase_valid_d = 1'b1;
       phase_d       = resync_phase + phase_t'(1);
       pending_d     = 1'b1;
-      slots_left_d  = boundary ? resync_slots - slot_count_t'(1) : resync_slots;
+      slots_left_d  = resync_boundary ? resync_slots - slot_count_t'(1) : resync_slots;
     end
 
     if (!enable_i) begin

@@ -380,6 +380,7 @@ module tb_lnk;
       "disabled": test_disabled();
       "orbit3561": test_orbit3561();
       "resync_early": test_resync_early();
+      "lead3_min_delay": test_lead3_min_delay();
       "resync_ambiguous": test_resync_ambiguous();
       "wrong_id": test_wrong_id();
       "all_faulty": test_all_faulty();

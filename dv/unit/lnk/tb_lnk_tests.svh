@@ -193,6 +193,30 @@ task automatic test_resync_early();
   run_segment();
 endtask
 
+// every link at lead 3 with the smallest accepted resync delay: only the records in progress at
+// the pulse are flagged, and the first records of the new numbering land in their slots
+task automatic test_lead3_min_delay();
+  int t;
+  int restart;
+  new_segment(60000, ResyncDelayMin);
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  t = mdl.c0 + 4 * 150 + 2;
+  seg.hw_resync(t);
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) stream(l, 3, 10, 300);
+  end_after_slot(300);
+  mdl.evaluate(seg);
+  restart = 155;
+  check_eq("scenario: restart slot", mdl.slot_restart[restart], 1);
+  // the record of slot 154 is read at slot 151 and ends on t, so it is the one in progress
+  for (int m = 20; m <= 300; m++) begin
+    if (m != 154) expect_event(m, 0, 0);
+  end
+  expect_event(154, 16, 15);
+  run_segment();
+endtask
+
 task automatic test_resync_ambiguous();
   int target;
   new_segment();

@@ -2,6 +2,7 @@ UNIT_TESTS += unit/lnk:faults
 UNIT_TESTS += unit/lnk:disabled
 UNIT_TESTS += unit/lnk:orbit3561
 UNIT_TESTS += unit/lnk:resync_early
+UNIT_TESTS += unit/lnk:lead3_min_delay
 UNIT_TESTS += unit/lnk:resync_ambiguous
 UNIT_TESTS += unit/lnk:wrong_id
 UNIT_TESTS += unit/lnk:all_faulty
