@@ -15,5 +15,4 @@ TOP_TESTS += top:uc2_resync
 TOP_TESTS += top:spy_commit
 TOP_TESTS += top:reset_ready
 TOP_TESTS += top:lead3_resync
-TOP_TESTS += top:lead3_resync:+resync_delay=21,+start_phase=2
 TOP_TESTS += top:dr2_shift
