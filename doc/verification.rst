@@ -91,15 +91,66 @@ Bench                  What it checks
                        readout with backpressure, playback, refusals, reset, the
                        committed bit, including an ``ARM`` in the completion cycle
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
-                       cases, events during a copy, spy and monitors, ``SPY_START``,
-                       a stopped monitor
-``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases
+                       cases, the model cause before the first commit, spy and
+                       monitors, ``SPY_START``, a stopped monitor, and the link,
+                       commit, reset and register tests listed below
+``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
+                       a restart in mid-copy, the unmapped feature registers
 =====================  ===============================================================
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must
 have one bin.
+
+The top-level testbench predicts every commit from the specification: the
+cycle the copy starts, the abort when a window closes, a restart takes
+effect or the block is disabled, and the epoch change in the cycle after
+the last row. The reference model then evaluates each event with the bank
+of its epoch. A replayed event is evaluated by the model of the current
+epoch with its captured due vector, and it must equal its capture when no
+commit has completed since the capture was armed. The ``tready`` outputs
+are checked in every cycle of every top-level test.
+
+Commit, reset and register tests
+--------------------------------
+
+These top-level tests check the double-banked commit, the ports in reset
+and the registers added with them. Each compares every decision with the
+reference model at its cycle. The last column is the CPU time of one run
+under ``make test`` on an 8-core machine shared with other jobs, with the
+bench already built. The lead-3 test fails on the present RTL, which
+starts the run one slot late when ``RESYNC_DELAY`` is 17, and is listed in
+``dv/known_failing.txt``. Its time is that of a run with the plusarg
+``+resync_delay=18``, which passes.
+
+===========================  =========================================================  =====
+Test                         What it checks                                             CPU s
+===========================  =========================================================  =====
+``top:commit_resync``        a resync restart in mid-copy aborts it, the 100 events     8
+                             after the restart use the old bank unerrored, and the
+                             next window completes the commit
+``top_twr:commit_resync``    the same in the tower build                                6
+``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
+                             epoch changing in each of the 4 slot phases, two copies
+                             started by the in-flight rule right after a commit
+``top:uc2_resync``           use case 2 with a restart in mid-copy, a restart before    26
+                             the copy could start, a restart with traffic while a
+                             model loads, and a restart in a window too short for
+                             the copy; no event lost or duplicated
+``top:spy_commit``           ``SPY_STATUS.committed``, playback after a commit against  14
+                             the model of the current epoch, playback with no commit
+                             equal to the originals, playback during a copy
+``top:reset_ready``          writes, beats and a resync held on the ports in reset,     13
+                             ``tready`` one cycle after reset ends, an access in the
+                             first cycle, a reset in mid-copy with decisions in flight
+``top:lead3_resync``         ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
+                             each slot phase, writes below 17 refused
+``top:dr2_shift``            ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
+                             the deltaR codes of their target events
+``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
+                             read as 0, disabled and enabled
+===========================  =========================================================  =====
 
 Link tests
 ----------
