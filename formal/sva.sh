@@ -21,10 +21,11 @@ runs=(
   "unit/dec delay_63"
   "unit/dec delay_sweep"
   "unit/dec reset"
-  "top uc1"
   "top uc2"
-  "top_twr uc1"
+  "top commit_traffic"
+  "top commit_resync"
   "top_twr uc2"
+  "top_twr commit_resync"
 )
 
 build_bench() {
