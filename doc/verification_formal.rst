@@ -1,13 +1,21 @@
 Formal verification
 ===================
 
-Ordering, epoch binding and the fold sequence are proved with SymbiYosys
-at small sizes. The proofs read the RTL through ``read_slang`` with
-``SYNTHESIS`` defined, so the concurrent assertions of the units are left
-out and the harnesses carry their own immediate checks. ``make formal``
-runs every proof through ``formal/run.sh``, which prints one line per
-proof and fails unless all of them pass. A proof that fails, times out or
-ends undecided counts as a failure.
+Fixed latency and order, epoch and bank binding, the fold sequence, the
+slot numbering and the output delay are proved with SymbiYosys at small
+sizes. The proofs read the RTL through ``read_slang`` with ``SYNTHESIS``
+defined, so the concurrent assertions of the units are left out and the
+harnesses carry their own immediate checks. The one exception is the
+delay proof of the register-file wrapper's simulation model, described
+below.
+
+``make formal`` runs ``formal/run.sh``. It runs every proof, two at a time
+(``FORMAL_JOBS``), each with a limit of 600 s (``FORMAL_TIMEOUT``), and
+then runs the concurrent forms of the properties in Verilator through
+``formal/sva.sh``. It prints one line per proof and one for the
+simulation runs, and fails unless all of them pass. A proof that fails,
+times out or ends undecided counts as a failure, and so does a reach task
+that does not find its trace.
 
 Harnesses
 ---------
@@ -33,10 +41,8 @@ nb_ttc_fv         ``nb_ttc``                   Reset first and disabled after it
                                                registers held while enabled and in the
                                                cycle after the enable falls.
 nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held. The
-                  record, one register-file    macro model registers both addresses
-                  macro model, the early       at the clock edge and gives free data
-                  register of ``nb_dec``       after a cycle without a read or for a
-                                               read of the word being written.
+                  record, the early register   harness holds the early register of
+                  of ``nb_dec``                ``nb_dec``, which serves a delay of 1.
 nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At most
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
@@ -47,11 +53,47 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
                                                decisions are cut.
 ================  ===========================  =========================================
 
+In ``nb_core_fv`` every register, commit and playback request can be
+made over the free APB port. Because the SRAM macros are cut, shadow rows,
+captured payloads and captured due vectors read as free data.
+
+The delay line sits in ``fakeregfile_64x64`` macros behind the wrapper
+``nb_ram_2p``, and it is proved twice. The ``delay`` task reads the
+wrapper with ``SYNTHESIS`` undefined, so the wrapper's own simulation
+model stands in for the macro. Its read of an undefined word (after a
+cycle without a read, or of the word written on the same edge) gives X,
+which the script turns into a free value in every cycle. The empty
+assertion macros of ``formal/nb_formal_macros.svh`` are read first, in
+the same compilation unit, because the concurrent assertions of the RTL
+are not read by Yosys. The ``delay_macro`` task reads the synthesis side
+of the wrapper, with the macro replaced by ``formal/nb_regfile_fv.sv``, a
+behavioral model with the timing of the macro's liberty view and free
+data for the same undefined reads. It checks the wrapper's connection of
+the macro as well.
+
+Core checks
+-----------
+
 The core checks are bound into ``nb_core`` and count from the cycle in
-which ``nb_lnk`` reads an event (``evt_read``). The decision before the
-output delay leaves ``L - 2`` cycles after the read, 20 cycles in the
-object build and 13 in the tower build. An event carries the bank, epoch
-and model valid bit of the cycle before its read.
+which ``nb_lnk`` reads an event (``evt_read``). The event record leaves
+``nb_lnk`` one cycle later, and the decision before the output delay
+leaves ``L - 2`` cycles after the read, 20 cycles in the object build and
+13 in the tower build. An event carries the bank, epoch and model valid
+bit of the cycle before its read, called its stamp below.
+
+The epoch proof shows that no bank row that an event uses is written while
+the event is in flight, in four parts:
+
+* the model write bus never targets a bank that an event carries, from
+  the cycle of its read to the cycle of its decision;
+* the tags at the inputs of ``nb_tree``, ``nb_acc`` and ``nb_dec`` carry
+  the stamp of the event read the fixed number of cycles before, and
+  ``nb_acc`` and ``nb_dec`` select their bank by that tag;
+* the fold proof shows that every stage of ``nb_fsel`` and of every engine
+  holds the bank of the feature vector it works on;
+* no tree row is written at a clock edge while a slice of its bank sits in
+  a stage of ``nb_tree`` that reads the records, which covers the cycle by
+  which the tree rows lag the bus.
 
 Properties
 ----------
@@ -65,12 +107,20 @@ nb_core latency            The early decision is valid exactly when an event was
 nb_core order              Each decision carries the crossing of the slot in which its
                            event was read. With the fixed latency, decisions leave in read
                            order.
-nb_core epoch              The tag takes the bank and epoch of the cycle before the read,
-                           with the bank equal to epoch bit 0, and has the model cause
-                           exactly when no model was valid then (live events). The
-                           decision carries that epoch and is errored when not
-                           model-valid. No model row is written into a bank that an event
-                           between its read and its decision carries.
+nb_core epoch              The event tag takes the stamp, and its bank equals epoch bit 0.
+                           An event whose stamp is not model-valid has the model cause,
+                           and a live event has it only then. The decision carries the stamped epoch, the stamped
+                           bank equals its epoch bit 0, and it is errored when not
+                           model-valid. The feature vector, every leaf phase and the
+                           scores arrive at their fixed stage with the stamp. The model
+                           write bus never targets a bank carried by an event between its
+                           read and its decision, and no tree row is written beside a
+                           reading slice of its bank.
+nb_core reach              A trace exists in which a row is copied while a model-valid
+                           event is in flight, and a later event of epoch 2 is read while
+                           an event of epoch 1 is in flight. The check is written as an
+                           assertion that must fail, and its counterexample is the trace,
+                           so the epoch proof is not vacuous.
 nb_ttc slots               While running, the phase steps by one every cycle and the
                            crossing holds within a slot, steps by one per slot and wraps
                            at ``ORBIT_LEN``, and a restart gives crossing 0 in phase 0.
@@ -95,50 +145,71 @@ early register that serves a delay of 1. The output register of
 Results
 -------
 
-The ``nb_core``, ``nb_ttc`` and ``nb_dec_delay`` rows were measured with
-``formal/run.sh``, which ``make formal`` calls, running two proofs at a
-time. The ``nb_tree`` rows were measured later, as described below the
-table.
+Measured with ``make formal``, two proofs at a time, on an 8-core machine
+shared with other jobs.
 
-===================  ================  ============================  ========  ======
-Proof                Engine            Depth                         Time (s)  Result
-===================  ================  ============================  ========  ======
-nb_core latency_obj  abc pdr           unbounded                     11        pass
-nb_core order_obj    abc pdr           unbounded                     15        pass
-nb_core epoch_obj    abc pdr           unbounded                     31        pass
-nb_core latency_twr  abc pdr           unbounded                     8         pass
-nb_core order_twr    abc pdr           unbounded                     10        pass
-nb_core epoch_twr    abc pdr           unbounded                     18        pass
-nb_ttc slots         smtbmc bitwuzla   k-induction, depth 8          5         pass
-nb_dec_delay delay   smtbmc yices      k-induction, depth 4          1         pass
-nb_tree fold_4       abc pdr           unbounded                     59        pass
-nb_tree fold_8       abc pdr           unbounded                     178       pass
-nb_tree leaf_8       smtbmc bitwuzla   k-induction, depth 20 steps   109       pass
-===================  ================  ============================  ========  ======
+=========================  ===============  ============================  ========  =======
+Proof                      Engine           Depth                         Time (s)  Result
+=========================  ===============  ============================  ========  =======
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            106       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            46        reached
+nb_core latency_obj        abc pdr          unbounded                     18        pass
+nb_core order_obj          abc pdr          unbounded                     30        pass
+nb_core epoch_obj          abc pdr          unbounded                     69        pass
+nb_core latency_twr        abc pdr          unbounded                     23        pass
+nb_core order_twr          abc pdr          unbounded                     14        pass
+nb_core epoch_twr          abc pdr          unbounded                     40        pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          7         pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          2         pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          2         pass
+nb_tree fold_4             abc pdr          unbounded                     62        pass
+nb_tree fold_8             abc pdr          unbounded                     120       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   185       pass
+sva                        verilator        15 tests                      642       pass
+=========================  ===============  ============================  ========  =======
 
-The tree harness runs with two solver steps per clock cycle because the
-bank and fan-out registers sit behind clock gates, so the leaf proof
-depth of 20 steps is 10 cycles. The leaf, slots and delay proofs carry
-helper assertions on the internal state (the bank flops and the row
-register in front of them, the crossings ahead of the current slot, and
-the write pointer, the read flag and the macro entry of one watched
-record), which are proved with the rest.
+The reach tasks are bounded searches that stop at the first trace, found
+at step 78 in the object build and 71 in the tower build. The tree
+harness runs with two solver steps per clock cycle because the bank and
+fan-out registers sit behind clock gates, so the leaf proof depth of 20
+steps is 10 cycles. The leaf, slots and delay proofs carry helper
+assertions on the internal state (the bank flops and the row register in
+front of them, the crossings ahead of the current slot, and the write
+pointer, the read flag and the macro entry of one watched record), which
+are proved with the rest.
 
 Concurrent forms
 ----------------
 
-``formal/nb_formal_sva.sv`` states the same properties as concurrent
+``formal/nb_formal_sva.sv`` states the properties as concurrent
 assertions with the project macros and binds them into ``nb_core``,
-``nb_ttc``, ``nb_tree``, ``nb_fsel``, ``nb_tree_engine`` and
-``nb_tree_bank``. ``formal/sva.sh`` builds the tree unit bench and the
-top-level bench with them bound in and runs the tree tests ``full_rate``
-and ``gaps`` and the top-level tests ``uc1`` and ``uc2``, all of which
-passed. The leaf
-proof has no direct concurrent form, because its leaf codes are a formal
-assumption. In simulation the decode assertion checks that each row of
-each bank enables the record half of its own tree, the bank assertion
-checks that the record takes the row, and the tree unit bench compares
-every leaf with the reference model.
+``nb_ttc``, ``nb_tree``, ``nb_fsel``, ``nb_tree_engine``, ``nb_tree_bank``
+and ``nb_dec_delay``. In simulation the delay assertion applies once
+``OUT_DELAY`` has held for 64 cycles, and from reset on. The tree row
+check of the epoch proof has its concurrent form in ``nb_tree`` itself
+(``bank_idle_when_written``). The leaf proof has no direct concurrent
+form, because its leaf codes are a formal assumption. In simulation the
+decode assertion checks that each row of each bank enables the record
+half of its own tree, the bank assertion checks that the record takes the
+row, and the tree unit bench compares every leaf with the reference model.
+
+``formal/sva.sh`` builds four benches with the assertions bound in and
+runs these tests:
+
+==============  ==========================================================
+Bench           Tests
+==============  ==========================================================
+``unit/tree``   ``full_rate``, ``gaps``, ``banks``, ``write_inactive``
+``unit/dec``    ``delay_0``, ``delay_1``, ``delay_37``, ``delay_63``,
+                ``delay_sweep``, ``reset``
+``top``         ``uc2``, ``commit_traffic``, ``commit_resync``
+``top_twr``     ``uc2``, ``commit_resync``
+==============  ==========================================================
+
+A test passes by the rules of ``dv/run_tests.sh``, with no assertion
+message in its log. In the run of the table above all 15 tests passed, in
+642 s with the builds. The proofs took about 7 minutes and the whole of
+``make formal`` about 18.
 
 Limits
 ------
@@ -151,5 +222,7 @@ Limits
   does not reach an orbit wrap. A fault in the wrap shows as a failed
   induction, which is a failure, and not as a counterexample.
 * The core proofs cut the link alignment data and the whole datapath, so
-  they say nothing about payloads, features or scores.
-* The spy playback path is not built yet and is not in the harness.
+  they say nothing about payloads, features, scores or replayed data.
+* The epoch proof runs at 4 trees, the fold proofs at 4 and 8 and the leaf
+  proof at 8. The bank select of the engine stages is proved in the tree
+  harness, not in the core harness.
