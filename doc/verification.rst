@@ -193,42 +193,111 @@ Planted test bugs
 -----------------
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults on
-RTL lines drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
-source, in turn from each unit and alternately from control and datapath
-logic, each with the first applicable operator of a fixed list. Each is
-applied to a copy of the repository and the tests of its unit bench are
-run against it. ``make mutants`` fails on a survivor that is not waived
-in ``dv/mutants/waived.tsv`` or proved equivalent, on a row that does
-not build and on a wall-clock time-out. The table was committed before
-its first run.
+RTL lines, each applied to a copy of the repository and never to the
+product, with the tests of its unit bench run against it. The table holds
+the old and new text of each line and the bench whose tests must catch
+the fault. ``make mutants`` runs every row (``MUTANT_JOBS`` rows at a
+time) and fails on a survivor that is not waived in
+``dv/mutants/waived.tsv`` or proved equivalent, on a row that does not
+build, on a row whose line is gone and on a wall-clock time-out. A test
+failure counts as a kill, and so does the cycle watchdog of a bench. A
+test listed in ``dv/known_failing.txt`` is not run against the rows.
+
+Lines are drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
+source, in turn from each unit, from control or datapath logic,
+whichever has fewer rows in the table (alternately when they are even),
+and each line gets the first applicable operator of a fixed list. Reset branches, assertion and cover
+macros and checker code are not drawn. A later draw only adds rows, on
+lines not drawn before, and a row leaves the table only when it does not
+build or its line is gone. Each draw was committed before its first run.
+
+===========  =====================================================================
+Rows         Draw
+===========  =====================================================================
+1 to 30      30 lines over every unit
+31 to 33     3 lines of ``nb_tree`` and ``nb_tree_engine``, after rows 7 and 18 left
+34 to 50     ``draw.py --since f124854 17 2 mdl lnk acc dec spy feat csr``: 17 lines
+             added or changed since the first draw (commit ``f124854``), in the
+             units changed since then
+===========  =====================================================================
+
+The table holds 45 rows, 23 in control and 22 in datapath logic. Five
+rows have left it:
+
+=====  ==============================================================================
+Row    Reason
+=====  ==============================================================================
+7, 18  Line gone: the row decode moved from ``nb_tree_bank`` to ``nb_tree`` with the
+       second bank.
+16     Does not build: the faulty line indexes object 16, which does not exist, and
+       the project's elaboration (slang) refuses the copy.
+32     Does not build: the faulty line instantiates an engine beyond the enable
+       arrays.
+37     Does not build: the faulty loop writes cut bank 2, which does not exist.
+=====  ==============================================================================
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is proved equivalent
 to the product by ``dv/mutants/prove_equivalent.sh``, which runs eqy on
 the unit (or the module named in the list) with the fault applied, in
 every run. At most two survivors may be waived, each with its reason.
+Row 25 survived its first run, and ``unit/csr:ext`` was added to kill it.
 
-=====  ===========================================================  =============
-Row    Outcome                                                      Evidence
-=====  ===========================================================  =============
-7, 18  removed: their lines in ``nb_tree_bank`` are gone, because   line gone
-       the row decode moved to ``nb_tree`` with the second bank
-12     survives; waived (the fault is unobservable while            reason in
-       ``CTRL.ENABLE`` is 0 after reset)                            ``waived.tsv``
-16     removed: the faulty line indexes object 16, which does not   slang refuses
-       exist, and the project's elaboration refuses it              the copy
-22     survives; equivalent (``2'b1`` equals ``1'b1``)              eqy
-23     survives; equivalent (the narrower cast holds the phase)     eqy
-25     survived the first run; ``unit/csr:ext`` was added and       test
-       kills it
-30     survives; equivalent at 8 trees (out-of-range iteration)     eqy
-32     removed: the faulty line instantiates an engine beyond the   slang refuses
-       enable arrays, and the project's elaboration refuses it      the copy
-=====  ===========================================================  =============
+The outcome of every row in the last ``make mutants`` run is below. For a
+killed row it names the first failing test in the order of the test names.
 
-Rows 31 to 33 were drawn for the tree unit after rows 7 and 18 left the
-table.
+====  =====  ========  ======================  ========================================
+Row   Unit   Kind      File                    Outcome
+====  =====  ========  ======================  ========================================
+1     ttc    control   ``nb_ttc.sv``           killed by ``unit/lnk:all_faulty``
+2     lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+3     csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+4     mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+5     sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
+6     feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+8     acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+9     dec    control   ``nb_dec.sv``           killed by ``unit/dec:banks``
+10    mon    data      ``nb_mon.sv``           killed by ``unit/mon:boundary``
+11    spy    control   ``nb_spy_regs.sv``      killed by ``unit/spy:refusals``
+12    ttc    data      ``nb_ttc.sv``           survives, waived
+13    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+14    csr    data      ``nb_csr.sv``           killed by ``unit/csr:access``
+15    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+17    feat   control   ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+19    acc    control   ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+20    dec    data      ``nb_dec_delay.sv``     killed by ``unit/dec:bank_write``
+21    mon    control   ``nb_mon.sv``           killed by ``unit/mon:reset``
+22    spy    data      ``nb_spy_capture.sv``   survives, equivalent (eqy)
+23    ttc    control   ``nb_ttc.sv``           survives, equivalent (eqy)
+24    lnk    data      ``nb_lnk_align.sv``     killed by ``unit/lnk:all_faulty``
+25    csr    control   ``nb_csr.sv``           killed by ``unit/csr:ext``
+26    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+27    sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
+28    feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+29    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+30    acc    data      ``nb_acc.sv``           survives, equivalent at 8 trees (eqy)
+31    tree   control   ``nb_tree_engine.sv``   killed by ``unit/tree:banks``
+33    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+34    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:disable_copy``
+35    lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+36    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+38    spy    control   ``nb_spy_readout.sv``   killed by ``unit/spy:capture_short``
+39    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
+40    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+41    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+42    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+43    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+44    dec    control   ``nb_dec.sv``           killed by ``unit/dec:bank_write``
+45    spy    data      ``nb_spy_regs.sv``      killed by ``unit/spy:capture_short``
+46    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
+47    csr    control   ``nb_csr.sv``           killed by ``unit/csr:feature_regs``
+48    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+49    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+50    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+====  =====  ========  ======================  ========================================
 
-Every other row is killed by a test of its unit bench.
+The run reported 45 rows, 41 killed, 4 survivors (one waived, three
+proved equivalent) and no errors, in 39 minutes with two rows at a time
+on an 8-core machine shared with other jobs.
 
 Proofs and coverage
 -------------------
