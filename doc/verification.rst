@@ -217,8 +217,8 @@ Rows         Draw
 1 to 30      30 lines over every unit
 31 to 33     3 lines of ``nb_tree`` and ``nb_tree_engine``, after rows 7 and 18 left
 34 to 50     ``draw.py --since f124854 17 2 mdl lnk acc dec spy feat csr``: 17 lines
-             added or changed since the first draw (commit ``f124854``), in the
-             units changed since then
+             added or changed since the first draw (commit ``f124854``) in the
+             units named
 ===========  =====================================================================
 
 The table holds 45 rows, 23 in control and 22 in datapath logic. Five
