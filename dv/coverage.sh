@@ -63,15 +63,32 @@ for type in line branch user; do
     echo "FAIL no $type coverage points"
     failed=1
   elif [ "$type" = user ]; then
-    if [ "$hit" -ne "$total" ]; then
-      echo "FAIL $((total - hit)) cover points never hit (marked %000000 in $out/annotated)"
-      failed=1
-    fi
+    # the summary counts a cover point once per parameterization of its module, so a point
+    # counts as hit when any of its annotated instances was hit
+    echo "coverage user: $hit of $total points over every parameterization"
   elif [ $((100 * hit)) -lt $((target * total)) ]; then
     echo "FAIL $type coverage $hit of $total, under $target % (unhit points marked in $out/annotated)"
     failed=1
   fi
 done
+
+# cover points from the annotation, which lists each point under its source line. Files
+# whose points were all hit at least --annotate-min times are not written.
+missed=$(awk '
+  match($0, /point: type=user comment=[^ ]+/) {
+    name = FILENAME ":" substr($0, RSTART + 25, RLENGTH - 25)
+    count = substr($1, 2) + 0
+    if (!(name in best) || count > best[name]) best[name] = count
+  }
+  END { for (name in best) if (best[name] == 0) print name }
+' "$out"/annotated/*.sv 2>/dev/null | sort)
+if [ -n "$missed" ]; then
+  echo "FAIL cover points never hit:"
+  sed 's/^/  /' <<<"$missed"
+  failed=1
+else
+  echo "coverage cover points: every one hit"
+fi
 
 echo "coverage run $(($(date +%s) - start)) s"
 if [ $failed -ne 0 ]; then

@@ -17,12 +17,14 @@ after the last input beat. The RTL is SystemVerilog for ASAP7.
 ## Features
 
 - Object build (`nb_top_obj`): four 64-bit AXI4-Stream links with 16
-  objects per event, stable top-8 sort, 48 features (pair angles, HT,
-  missing HT from a loadable quarter-wave sine table), up to 4 classes.
+  objects per event, stable top-8 sort, 48 features (pair angles, deltaR
+  squared with a programmable right shift, HT, missing HT from a loadable
+  quarter-wave sine table), up to 4 classes.
 - Tower build (`nb_top_twr`): one 256-bit link with 64 regional sums as
-  features and one anomaly score.
-- Folded tree array: `NUM_TREES / 4` engines, each evaluating one tree per
-  cycle over the 4 phases of a slot, with the phase carried by the data.
+  features and one anomaly score. No object feature logic is built.
+- Folded tree array: `NUM_TREES / 4` parameter-free engines, each
+  evaluating one tree per cycle over the 4 phases of a slot, with the
+  phase and the model bank carried by the data.
 - Exact per-class accumulation in 20 bits and one saturation to 18 bits.
 - 32 trigger algorithms with 24-bit prescales, mask, veto, default
   decision for errored events and an output delay of 0 to 63 cycles.
@@ -30,10 +32,14 @@ after the last input beat. The RTL is SystemVerilog for ASAP7.
   and resync handling; every slot outside the quiet window is an event, so
   a faulty link still gives the default decision at the fixed cycle.
 - Hitless model change: shadow model in SRAM macros written over APB and
-  copied into the active flop bank inside a quiet window, with abort and
-  retry, and an epoch on every decision.
-- Spy ring of 512 events with AXI4-Stream readout and playback, and
+  copied into the inactive one of two active flop banks inside a quiet
+  window. A window that ends early (close, resync restart or disable)
+  aborts the copy and the commit is retried. Bank and epoch are stamped on
+  each event at its read, and every decision carries the epoch.
+- Spy ring of 512 events with AXI4-Stream readout and playback, a status
+  bit that tells whether a commit completed since capture was armed, and
   per-algorithm rate monitors with double-buffered snapshots.
+- Output delay line in two register-file macros.
 - APB4 register block with one level interrupt; register header in
   `sw/nb_regs.h`.
 
