@@ -42,13 +42,18 @@ Branch         Two points per ``if`` (the ``else`` arm is implicit when not
 User           One point per ``NB_COVER`` property of the RTL.
 =============  ==================================================================
 
-Points are merged over tests, benches and instances by file, line, column
-and kind, so a point counts as hit when any test in any bench hit it, and a
-module instantiated many times has each point once. Continuous assignments
-without ``?:`` carry no point. A line point counts whenever its block is
-evaluated, whatever the data, so the branch figure says more about the
-tests than the line figure. Toggle, expression and FSM coverage are not
-measured and show as 0 of 0 in the summary.
+Every point belongs to the module that Verilator placed it in, and a
+parameterized module gets one specialized name for each set of parameter
+values it is built with (``nb_acc__Bz1``, for example). Points are merged
+over tests, benches and instances where that name is the same, so a point
+counts as hit when any of them hit it. Each specialization keeps points of
+its own, so a module built with several parameter sets (``nb_acc`` in the
+two builds, ``nb_tree`` at 8, 32 and 128 trees) counts each of its points
+once per specialization in the line and branch totals, hit or missed in
+each. Continuous assignments without ``?:`` carry no point. A line point
+counts whenever its block is evaluated, whatever the data, so the branch
+figure says more about the tests than the line figure. Toggle, expression
+and FSM coverage are not measured and show as 0 of 0 in the summary.
 
 Exclusions
 ----------
@@ -58,13 +63,15 @@ build reads. Each ``coverage_off`` entry in it carries its reason in the
 comment above it. Verilator creates no points in an excluded range, so an
 excluded line counts neither as hit nor as missed.
 
-==================  ==============================================================
-Excluded            Reason
-==================  ==============================================================
-``dv/*``            Testbench code, which is not part of the measured design.
-``rtl/nb_pkg.sv``   Types, constants and functions, whose statements are counted
-                    in the files that call them.
-==================  ==============================================================
+========================  ========================================================
+Excluded                  Reason
+========================  ========================================================
+``dv/*``                  Testbench code, which is not part of the measured design.
+``*verilated_std.sv``     The simulator's own ``std`` package, which is not part of
+                          the design either.
+``rtl/nb_pkg.sv``         Types, constants and functions, whose statements are
+                          counted in the files that call them.
+========================  ========================================================
 
 No line of the RTL proper is excluded. A new exclusion must name the file
 and the lines, with the reason.
@@ -79,17 +86,24 @@ The run passes only when all of these hold:
 * the summary has a line, a branch and a user entry, each with at least
   one point;
 * line points and branch points are each at least 90 % hit;
-* every user point is hit.
+* every cover point is hit in at least one specialization of its module.
+
+The user figure of the summary is printed but not judged, because it
+counts a cover point once per specialization. Cover points are judged from
+the annotated sources instead, which list every point of every
+specialization under its source line, by file and cover name.
 
 A test listed in ``dv/known_failing.txt`` that fails does not fail the
 run, and its data file is deleted, so it adds nothing to the figures. The
-reference model self-test (``unit/model``) has its own build script and no
-RTL. It is reported as not instrumented and skipped.
+self-tests of the reference model (``unit/model`` and ``unit/align``) have
+their own build scripts and no RTL. They are reported as not instrumented
+and skipped.
 
 The output folder holds one folder per bench with its build log, test logs
 and data files, the merged data (``merged.dat``), the summary
 (``annotate.log``) and the sources annotated with every point and its
-count (``annotated/``). In the annotated sources a point below the tool's
+count (``annotated/``). Only sources with a point below the tool's
+threshold are written there. In the annotated sources a point below the tool's
 default threshold of 10 is prefixed with ``-``, a point never hit shows the
 count ``000000``, and a source line is marked ``%`` when all of its points
 are below the threshold and ``~`` when some are.
@@ -100,12 +114,12 @@ Results
 The figures below are those of the last ``make coverage`` run over every
 test of ``make test``, as printed in its summary.
 
-==============  ============  ============  ============
+==============  ============  ============  ==========================
 Metric          Points hit    Points        Target
-==============  ============  ============  ============
+==============  ============  ============  ==========================
 Line            not measured  not measured  90 %
 Branch          not measured  not measured  90 %
-User            not measured  not measured  100 %
-==============  ============  ============  ============
+Cover point     not measured  not measured  all, in any specialization
+==============  ============  ============  ==========================
 
 The points not hit are those marked in ``annotated/`` of that run.
