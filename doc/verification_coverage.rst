@@ -9,9 +9,10 @@ sources, same C optimization level, assertions on), with
 ``--coverage-line --coverage-user`` and the configuration file
 ``dv/coverage.vlt`` added. Each passing test writes its own data file
 (``+verilator+coverage+file+``), the files are merged with
-``verilator_coverage --write``, and the totals are the ones that
-``verilator_coverage --annotate`` prints in its coverage summary. The
-script does not count points itself.
+``verilator_coverage --write``, and the line and branch totals are the
+ones that ``verilator_coverage --annotate`` prints in its coverage
+summary. Cover points are judged from the annotated sources, as described
+under the pass rule.
 
 .. code-block:: sh
 
