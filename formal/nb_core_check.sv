@@ -3,24 +3,24 @@ module nb_core_check
 #(
     parameter build_e Build = BuildObject
 ) (
-    input logic                     clk_i,
-    input logic                     rst_n,
-    input logic                     evt_read,
-    input logic                     evt_valid,
-    input tag_t                     evt_tag,
-    input crossing_t                crossing,
-    input bank_t                    bank,
-    input epoch_t                   epoch,
-    input logic                     model_valid,
-    input model_wr_t                model_wr,
-    input logic                     fv_valid,
-    input tag_t                     fv_tag,
-    input logic                     leaf_valid,
-    input phase_t                   leaf_phase,
-    input tag_t                     leaf_tag,
-    input logic                     score_valid,
-    input tag_t                     score_tag,
-    input decision_t                early
+    input logic      clk_i,
+    input logic      rst_n,
+    input logic      evt_read,
+    input logic      evt_valid,
+    input tag_t      evt_tag,
+    input crossing_t crossing,
+    input bank_t     bank,
+    input epoch_t    epoch,
+    input logic      model_valid,
+    input model_wr_t model_wr,
+    input logic      fv_valid,
+    input tag_t      fv_tag,
+    input logic      leaf_valid,
+    input phase_t    leaf_phase,
+    input tag_t      leaf_tag,
+    input logic      score_valid,
+    input tag_t      score_tag,
+    input decision_t early
 );
 
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
@@ -35,11 +35,11 @@ module nb_core_check
 
   // reads in flight, and the crossing of the read cycle and the model state of the cycle
   // before it, which is what an event carries
-  logic      [  Flight-1:0] read_q;
-  crossing_t [  Flight-1:0] crossing_q;
-  logic      [    Flight:0] valid_q;
-  bank_t     [    Flight:0] bank_q;
-  epoch_t    [    Flight:0] epoch_q;
+  logic      [Flight-1:0] read_q;
+  crossing_t [Flight-1:0] crossing_q;
+  logic      [  Flight:0] valid_q;
+  bank_t     [  Flight:0] bank_q;
+  epoch_t    [  Flight:0] epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +136,8 @@ module nb_core_check
       // every unit selects its bank by the stamp the event took at its read
       fv_at_stage : assert (fv_valid == read_q[FvStage]);
       if (fv_valid) begin
-        fv_stamp : assert ((fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]));
+        fv_stamp :
+        assert ((fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]));
       end
       for (int unsigned p = 0; p < SlotCycles; p++) begin
         if (read_q[LeafStage+p]) begin

@@ -75,28 +75,32 @@ module nb_core_sva
   `NB_ASSERT(ReadToDecisionCrossing, early.valid |-> early.crossing == crossing_q[Flight-1], clk_i,
              rst_n)
   `NB_ASSERT(ReadToDecisionEpoch, early.valid |-> early.epoch == epoch_q[Flight], clk_i, rst_n)
-  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i,
-             rst_n)
+  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i, rst_n)
   `NB_ASSERT(ModelCauseErrored, early.valid && !valid_q[Flight] |-> early.error, clk_i, rst_n)
-  `NB_ASSERT(TagEpochAtRead, evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1],
-             clk_i, rst_n)
+  `NB_ASSERT(TagEpochAtRead,
+             evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1], clk_i, rst_n)
   `NB_ASSERT(TagModelAtRead, evt_valid && !valid_q[1] |-> evt_tag.cause.model, clk_i, rst_n)
-  `NB_ASSERT(TagNoModelCause, evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model,
-             clk_i, rst_n)
+  `NB_ASSERT(TagNoModelCause,
+             evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model, clk_i, rst_n)
   `NB_ASSERT(TagBankIsEpochBit, evt_valid |-> evt_tag.bank == evt_tag.epoch[0], clk_i, rst_n)
   `NB_ASSERT(NoRowIntoFlightBank, model_wr.valid |-> !bank_busy[model_wr.bank], clk_i, rst_n)
 
   // stamps at the inputs of nb_tree, nb_acc and nb_dec
   `NB_ASSERT(FvAtStage, fv_valid == read_q[FvStage], clk_i, rst_n)
-  `NB_ASSERT(FvStamp, fv_valid |-> (fv_tag.bank == bank_q[FvStage+1])
-                      && (fv_tag.epoch == epoch_q[FvStage+1]), clk_i, rst_n)
+  `NB_ASSERT(
+      FvStamp,
+      fv_valid |-> (fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]),
+      clk_i, rst_n)
   `NB_ASSERT(LeafInFold, leaf_valid == |read_q[LeafStage+SlotCycles-1:LeafStage], clk_i, rst_n)
-  `NB_ASSERT(LeafStamp, leaf_valid |-> read_q[LeafStage+leaf_phase]
-                        && (leaf_tag.bank == bank_q[LeafStage+leaf_phase+1])
-                        && (leaf_tag.epoch == epoch_q[LeafStage+leaf_phase+1]), clk_i, rst_n)
+  `NB_ASSERT(
+      LeafStamp,
+      leaf_valid |-> read_q[LeafStage+leaf_phase] && (leaf_tag.bank == bank_q[LeafStage+leaf_phase+1]) && (leaf_tag.epoch == epoch_q[LeafStage+leaf_phase+1]),
+      clk_i, rst_n)
   `NB_ASSERT(ScoreAtStage, score_valid == read_q[ScoreStage], clk_i, rst_n)
-  `NB_ASSERT(ScoreStamp, score_valid |-> (score_tag.bank == bank_q[ScoreStage+1])
-                         && (score_tag.epoch == epoch_q[ScoreStage+1]), clk_i, rst_n)
+  `NB_ASSERT(
+      ScoreStamp,
+      score_valid |-> (score_tag.bank == bank_q[ScoreStage+1]) && (score_tag.epoch == epoch_q[ScoreStage+1]),
+      clk_i, rst_n)
 
 endmodule
 
@@ -104,13 +108,13 @@ endmodule
 module nb_ttc_sva
   import nb_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     running,
-    input phase_t                   phase,
-    input logic                     restart,
-    input crossing_t                crossing,
-    input logic [OrbitLenWidth-1:0] orbit_len
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          running,
+    input phase_t                        phase,
+    input logic                          restart,
+    input crossing_t                     crossing,
+    input logic      [OrbitLenWidth-1:0] orbit_len
 );
 
   logic      [SlotCycles-1:0] running_q;
@@ -135,9 +139,11 @@ module nb_ttc_sva
       : crossing_q[SlotCycles-1] + 1'b1;
 
   `NB_ASSERT(SlotPhaseSteps, running && running_q[0] |-> phase == phase_q + 1'b1)
-  `NB_ASSERT(SlotCrossingSteps, running && (phase == '0) && (running_q == '1) && !restart
-                                |-> crossing == crossing_next)
-  `NB_ASSERT(SlotCrossingHeld, running && (phase != '0) && running_q[0] |-> crossing == crossing_q[0])
+  `NB_ASSERT(
+      SlotCrossingSteps,
+      running && (phase == '0) && (running_q == '1) && !restart |-> crossing == crossing_next)
+  `NB_ASSERT(SlotCrossingHeld,
+             running && (phase != '0) && running_q[0] |-> crossing == crossing_q[0])
   `NB_ASSERT(RestartAtZero, restart |-> (crossing == '0) && (phase == '0))
 
 endmodule
@@ -162,13 +168,13 @@ module nb_fold_stage_sva
 
   localparam int unsigned Window = Stage + SlotCycles;
 
-  logic  [Window-1:1] accept_q;
-  bank_t [Window-1:1] bank_q;
-  tag_t  [Window-1:1] tag_q;
-  logic               in_fold;
-  phase_t             fold_phase;
-  bank_t              fold_bank;
-  tag_t               fold_tag;
+  logic   [Window-1:1] accept_q;
+  bank_t  [Window-1:1] bank_q;
+  tag_t   [Window-1:1] tag_q;
+  logic                in_fold;
+  phase_t              fold_phase;
+  bank_t               fold_bank;
+  tag_t                fold_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,9 +279,12 @@ module nb_tree_bank_sva
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar p = 0; p < SlotCycles; p++) begin : g_slot
-      `NB_ASSERT(BankTakesRow, high_en_i[b][p]
-                               |=> (leaf_o[b][p] == $past(written.leaf))
-                               && (class_o[b][p] == $past(written.class_tag)))
+      `NB_ASSERT(BankTakesRow,
+                 high_en_i[b][p] |=> (leaf_o[b][p] == $past(
+                     written.leaf
+                 )) && (class_o[b][p] == $past(
+                     written.class_tag
+                 )))
     end
   end
 
@@ -336,11 +345,12 @@ module nb_dec_delay_sva
 
   assign settled = (held_q == HeldWidth'(Depth)) && (distance_i == distance_q);
 
-  `NB_ASSERT(DelayBypass, settled && (distance_i == '0)
-                          |-> (valid_o == valid_i) && (!valid_o || (data_o == data_i)))
-  `NB_ASSERT(DelayExact, settled && (distance_i != '0)
-                         |-> (valid_o == history_valid_q[distance_i-1'b1])
-                         && (!valid_o || (data_o == history_data_q[distance_i-1'b1])))
+  `NB_ASSERT(
+      DelayBypass,
+      settled && (distance_i == '0) |-> (valid_o == valid_i) && (!valid_o || (data_o == data_i)))
+  `NB_ASSERT(
+      DelayExact,
+      settled && (distance_i != '0) |-> (valid_o == history_valid_q[distance_i-1'b1]) && (!valid_o || (data_o == history_data_q[distance_i-1'b1])))
 
 endmodule
 
