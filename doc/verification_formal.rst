@@ -31,10 +31,11 @@ Harness           Design                       Assumptions and cuts
 ================  ===========================  =========================================
 nb_core_fv        ``nb_core``, both builds,    Reset in the first cycle and free after
                   ``NUM_TREES`` = 4            it. APB4 requester rules. Links, resync
-                                               and spy ready free. SRAM macros, event
-                                               payload, feature vector, leaves, scores
-                                               and the word, accept and due vectors of
-                                               ``nb_dec`` are cut.
+                                               and spy ready free. SRAM and register
+                                               file macros, event payload, feature
+                                               vector, leaves, scores and the word,
+                                               accept and due vectors of ``nb_dec``
+                                               are cut.
 nb_ttc_fv         ``nb_ttc``                   Reset first and disabled after it.
                                                ``ORBIT_LEN`` within 16 to 4096 and
                                                ``QUIET_LEN`` not above it. Timing
@@ -54,8 +55,9 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
 ================  ===========================  =========================================
 
 In ``nb_core_fv`` every register, commit and playback request can be
-made over the free APB port. Because the SRAM macros are cut, shadow rows,
-captured payloads and captured due vectors read as free data.
+made over the free APB port. Because the macros are cut, shadow rows,
+captured payloads, captured due vectors and the delayed decision read as
+free data.
 
 The delay line sits in ``fakeregfile_64x64`` macros behind the wrapper
 ``nb_ram_2p``, and it is proved twice. The ``delay`` task reads the
