@@ -89,8 +89,7 @@ the event is in flight, in four parts:
 * the model write bus never targets a bank that an event carries, from
   the cycle of its read to the cycle of its decision;
 * the tags at the inputs of ``nb_tree``, ``nb_acc`` and ``nb_dec`` carry
-  the stamp of the event read the fixed number of cycles before, and
-  ``nb_acc`` and ``nb_dec`` select their bank by that tag;
+  the stamp of the event read the fixed number of cycles before;
 * the fold proof shows that every stage of ``nb_fsel`` and of every engine
   holds the bank of the feature vector it works on;
 * no tree row is written at a clock edge while a slice of its bank sits in
@@ -111,9 +110,9 @@ nb_core order              Each decision carries the crossing of the slot in whi
                            order.
 nb_core epoch              The event tag takes the stamp, and its bank equals epoch bit 0.
                            An event whose stamp is not model-valid has the model cause,
-                           and a live event has it only then. The decision carries the stamped epoch, the stamped
-                           bank equals its epoch bit 0, and it is errored when not
-                           model-valid. The feature vector, every leaf phase and the
+                           and a live event has it only then. The decision carries the
+                           stamped epoch, the stamped bank equals its epoch bit 0, and it
+                           is errored when not model-valid. The feature vector, every leaf phase and the
                            scores arrive at their fixed stage with the stamp. The model
                            write bus never targets a bank carried by an event between its
                            read and its decision, and no tree row is written beside a
@@ -228,3 +227,7 @@ Limits
 * The epoch proof runs at 4 trees, the fold proofs at 4 and 8 and the leaf
   proof at 8. The bank select of the engine stages is proved in the tree
   harness, not in the core harness.
+* ``nb_acc`` and ``nb_dec`` read their banks in one cycle each, by the bank
+  of the tag that the proof checks at their inputs (``nb_acc`` one
+  register later). That they select by that tag is read from the RTL and
+  not proved.
