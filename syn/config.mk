@@ -32,7 +32,7 @@ export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LIBS)) $(ENGINE_BC_LIB)
 
 # sram macros behind nb_ram_sp and register files behind nb_ram_2p
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
@@ -43,6 +43,21 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# the tree engine is synthesized once as its own design (UNIT=nb_tree_engine)
+# and abstracted at floorplan. Builds around it read that abstract as a
+# macro, which keeps every instance of the engine out of their yosys and
+# timing runs. The engine's source is left out of those builds, because the
+# front end gives a black box of it the engine's generate variables as
+# parameters, which the netlist reader refuses.
+ENGINE = nb_tree_engine
+ENGINE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base
+ifeq ($(HARD_ENGINE),1)
+  VERILOG_FILES := $(filter-out %/$(ENGINE).sv,$(VERILOG_FILES))
+  export ADDITIONAL_LEFS += $(ENGINE_RESULTS)/$(ENGINE).lef
+  export ADDITIONAL_LIBS += $(ENGINE_RESULTS)/$(ENGINE)_WC.lib
+  ENGINE_BC_LIB = $(ENGINE_RESULTS)/$(ENGINE)_BC.lib
+endif
 
 # hold is repaired to a small margin, because the final parasitics move
 # some paths by a few picoseconds after the last repair

@@ -15,25 +15,32 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
-# a unit's neighbor launches and captures on the same clock. The maximum
-# delays leave a fifth of the period for the logic on the far side of the
-# port, and the minimum delays model a fast neighbor flop (clock to output
-# at the fast corner, and a 10 ps hold requirement on its input).
-# The neighbor's flops hang on the same clock tree as the unit's own, so
-# the port delays are taken from the clock pin of one of the unit's
-# registers. Before clock tree synthesis that pin has no latency. After it
-# the ports carry the insertion delay that a neighbor flop sees, which
-# keeps hold repair from buffering every input for the tree alone.
-set reference_pins [all_registers -clock_pins]
-if {[llength $reference_pins] > 0} {
-  set reference [list -reference_pin [lindex $reference_pins 0]]
-} else {
-  set reference {}
+# a neighbor unit's flops hang on the same clock tree, so the port delays
+# are taken from the clock pin of one of this unit's flops on the ungated
+# clock. Before clock tree synthesis that pin has no latency. After it the
+# ports carry the insertion delay that a neighbor flop sees, which keeps hold
+# repair from buffering every input for the tree alone.
+set reference_pin ""
+set register_clocks [all_registers -edge_triggered -clock_pins]
+foreach pin [get_pins -of_objects [get_nets clk_i]] {
+  if {[lsearch -exact $register_clocks $pin] >= 0} {
+    set reference_pin $pin
+    break
+  }
 }
-set_input_delay -max $input_delay_max -clock clk {*}$reference $data_inputs
-set_input_delay -min $input_delay_min -clock clk {*}$reference $data_inputs
-set_output_delay -max $output_delay_max -clock clk {*}$reference [all_outputs]
-set_output_delay -min $output_delay_min -clock clk {*}$reference [all_outputs]
+if {$reference_pin eq ""} {
+  error "no flop on the ungated clock to take the port delays from"
+}
+
+# The maximum delays leave a fifth of the period for the logic on the far
+# side of the port, and the minimum delays model a fast neighbor flop (clock
+# to output at the fast corner, and a 10 ps hold requirement on its input).
+foreach {check value} [list -max $input_delay_max -min $input_delay_min] {
+  set_input_delay $check $value -clock clk -reference_pin $reference_pin $data_inputs
+}
+foreach {check value} [list -max $output_delay_max -min $output_delay_min] {
+  set_output_delay $check $value -clock clk -reference_pin $reference_pin [all_outputs]
+}
 
 # the tops take rst_ni straight from the pad into the reset synchronizer,
 # whose assertion is asynchronous and whose release is retimed to clk, so
