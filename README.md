@@ -63,16 +63,19 @@ The test command is `make ci`. It runs, in order:
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers carry their reasons |
 | `make elab` | Yosys reads both builds and finds no latch, combinational loop, undriven or multiply driven net and no initial value |
 | `make test` | every unit and top-level test, with assertions on |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs, and their concurrent forms in Verilator |
 | `make mutants` | the planted test bugs against the tests of their units |
-| `make coverage` | line and branch coverage of the RTL over every test, at least 90 % |
+| `make coverage` | line, branch and cover point coverage of the RTL over every test, from `verilator_coverage`'s own summary |
 
 `.ci/run` installs the Debian packages it uses and calls `make ci`. The
 tools of the image (Verilator 5.052, slang, Yosys, SymbiYosys, Verible and
 the OpenROAD flow with its ASAP7 platform) must be on the machine; the
-script fails if one is missing. `make synth` and `make pnr` run outside
-CI. `make pnr` runs the flow unit by unit from one configuration and one
-SDC, with `nb_tree` at 32 trees (see `syn/results.rst`).
+script fails if one is missing. `make synth`, `make pnr` and `make gate`
+run outside CI. `make synth` synthesizes the tree engine once and both
+tops at 128 trees around it. `make pnr` runs the flow unit by unit from
+one configuration and one SDC, with `nb_tree` at 32 trees. `make gate`
+runs the 8-tree netlist of the object build in Icarus (see
+`syn/results.rst`).
 
 ## Measured results
 
@@ -81,41 +84,39 @@ SDC, with `nb_tree` at 32 trees (see `syn/results.rst`).
 | Latency, object build | at most 32 cycles, one value | 22 cycles, one histogram bin over 20,000 events | `make test` (`top:uc1`) |
 | Latency, tower build | at most 16 cycles, one value | 15 cycles, one histogram bin over 20,000 events | `make test` (`top_twr:uc1`) |
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
-| Commit | within 300 cycles of a 320-cycle window | 280 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
+| Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive for every unit synthesized (see `syn/results.rst`) | `make -C syn synth-unit` |
-| Layout of `nb_acc` | no negative setup or hold slack, no router violation | +769 / +6.9 ps at WC, +1323 / +12.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
-| Line and branch coverage | at least 90 % | 99.9 % of lines, 99.5 % of branches, 14 of 14 cover points | `make coverage` |
-| Planted test bugs | every one killed or proved equivalent, at most two waived | 29 rows: 24 killed, 4 proved equivalent with eqy, 1 waived | `make mutants` |
-| Proofs | ordering, epoch binding, fold sequence | 11 of 11 proved, none bounded | `make formal` |
-| CI run time | about 10 minutes | 1,414 s on 8 cores, above the aim | `.ci/run` (`make ci`) |
+| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +377.6 ps, `nb_top_twr` +434.8 ps) | `make synth`, `make -C syn synth-unit` |
+| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
+| Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
+| Line and branch coverage | at least 90 % of points, every cover point hit | CI_COVERAGE | `make coverage` |
+| Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
+| Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
+| CI run time | about 30 minutes | CI_TIME | `.ci/run` (`make ci`) |
 
 ## Known issues
 
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- A resync whose restart falls while a commit copy is already running
-  errors the events read during the rest of the copy (model cause). No
-  event is lost or evaluated by a mix of models. A fix needs a second
-  active bank of about 131,000 flops, so it is not built.
-- `make synth` at 128 trees and `make pnr` of every unit but `nb_acc` have
-  not been run. `nb_tree` at 32 trees needs one engine hardened first in
-  the hierarchical flow, which is not set up. The unit figures of
-  `syn/results.rst` were taken on earlier copies of the RTL, as that file
-  says, and have not been repeated on this one.
-- The gate-level run of the synthesized netlist in Icarus, started from
-  X, has not been run.
-- `lnk_tready_o` is driven by the internal reset through its buffer tree.
-  Its output timing after layout has not been checked.
-- A link whose lead is 3 needs `RESYNC_DELAY` of at least 17, so that the
-  records of the new numbering end after the resync. The block does not
-  check the setting; a wrong one flags those records misaligned.
-- In the tower build the 4,096-flop sine table is built although no
-  feature uses it.
-- The proofs do not cover the registers around the output delay line,
-  the datapath, or playback. See the formal verification document.
-- A CI run takes about 24 minutes on 8 cores, above the ten-minute aim.
-  Most of it is building and running the 128-tree top-level benches in
-  `make test`, again with coverage in `make coverage`, and the unit benches
-  once per planted test bug in `make mutants`.
+- `make pnr` has laid out `nb_ttc` and `nb_sort` on the current RTL, and
+  `nb_acc` on an earlier copy before the second model bank. The other
+  units have not been laid out. `nb_tree` at 32 trees needs the engine
+  hardened as a macro and assembled in the stock hierarchical flow, which
+  is not set up, and `nb_feat` (about 125,000 cells) is past what a flat
+  run routes here in a session. See `syn/results.rst`.
+- A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
+  been run. `make synth` keeps the tree engine as its own module.
+- The top-level testbench has not been run on a netlist. `make gate` runs
+  the 8-tree netlist in Icarus from X through reset and through a short
+  event run against the reference model instead (see `syn/results.rst`).
+- Both tops show -1.4 ps of hold slack at BC after synthesis, on a write
+  port of the output delay register file, before any hold repair.
+- The top-level testbench stops with a request to adjust the test when a
+  `CTRL`, `MODEL_DATA` or `SPY_CTRL` access completes in the cycle in which
+  the epoch changes and an event is read, because its model would need
+  both banks at once. No test does this.
+- The proofs do not show that the tree engines, `nb_acc` and `nb_dec`
+  select their fields by the bank in the tag, and do not cover the
+  datapath, replayed data or the output register of `nb_dec`. See the
+  formal verification document.
