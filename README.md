@@ -89,6 +89,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +377.6 ps, `nb_top_twr` +434.8 ps) | `make synth`, `make -C syn synth-unit` |
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
+| Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | CI_COVERAGE | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
@@ -99,7 +100,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_ttc` and `nb_sort` on the current RTL, and
+- `make pnr` has laid out `nb_ttc`, `nb_sort` and `nb_mon` on the current RTL, and
   `nb_acc` on an earlier copy before the second model bank. The other
   units have not been laid out. `nb_tree` at 32 trees needs the engine
   hardened as a macro and assembled in the stock hierarchical flow, which
