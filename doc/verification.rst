@@ -91,15 +91,66 @@ Bench                  What it checks
                        readout with backpressure, playback, refusals, reset, the
                        committed bit, including an ``ARM`` in the completion cycle
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
-                       cases, events during a copy, spy and monitors, ``SPY_START``,
-                       a stopped monitor
-``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases
+                       cases, the model cause before the first commit, spy and
+                       monitors, ``SPY_START``, a stopped monitor, and the link,
+                       commit, reset and register tests listed below
+``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
+                       a restart in mid-copy, the unmapped feature registers
 =====================  ===============================================================
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must
 have one bin.
+
+The top-level testbench predicts every commit from the specification: the
+cycle the copy starts, the abort when a window closes, a restart takes
+effect or the block is disabled, and the epoch change in the cycle after
+the last row. The reference model then evaluates each event with the bank
+of its epoch. A replayed event is evaluated by the model of the current
+epoch with its captured due vector, and it must equal its capture when no
+commit has completed since the capture was armed. The ``tready`` outputs
+are checked in every cycle of every top-level test.
+
+Commit, reset and register tests
+--------------------------------
+
+These top-level tests check the double-banked commit, the ports in reset
+and the registers added with them. Each compares every decision with the
+reference model at its cycle. The last column is the CPU time of one run
+under ``make test`` on an 8-core machine shared with other jobs, with the
+bench already built. The lead-3 test fails on the present RTL, which
+starts the run one slot late when ``RESYNC_DELAY`` is 17, and is listed in
+``dv/known_failing.txt``. Its time is that of a run with the plusarg
+``+resync_delay=18``, which passes.
+
+===========================  =========================================================  =====
+Test                         What it checks                                             CPU s
+===========================  =========================================================  =====
+``top:commit_resync``        a resync restart in mid-copy aborts it, the 100 events     8
+                             after the restart use the old bank unerrored, and the
+                             next window completes the commit
+``top_twr:commit_resync``    the same in the tower build                                6
+``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
+                             epoch changing in each of the 4 slot phases, two copies
+                             started by the in-flight rule right after a commit
+``top:uc2_resync``           use case 2 with a restart in mid-copy, a restart before    26
+                             the copy could start, a restart with traffic while a
+                             model loads, and a restart in a window too short for
+                             the copy; no event lost or duplicated
+``top:spy_commit``           ``SPY_STATUS.committed``, playback after a commit against  14
+                             the model of the current epoch, playback with no commit
+                             equal to the originals, playback during a copy
+``top:reset_ready``          writes, beats and a resync held on the ports in reset,     13
+                             ``tready`` one cycle after reset ends, an access in the
+                             first cycle, a reset in mid-copy with decisions in flight
+``top:lead3_resync``         ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
+                             each slot phase, writes below 17 refused
+``top:dr2_shift``            ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
+                             the deltaR codes of their target events
+``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
+                             read as 0, disabled and enabled
+===========================  =========================================================  =====
 
 Link tests
 ----------
@@ -142,42 +193,111 @@ Planted test bugs
 -----------------
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults on
-RTL lines drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
-source, in turn from each unit and alternately from control and datapath
-logic, each with the first applicable operator of a fixed list. Each is
-applied to a copy of the repository and the tests of its unit bench are
-run against it. ``make mutants`` fails on a survivor that is not waived
-in ``dv/mutants/waived.tsv`` or proved equivalent, on a row that does
-not build and on a wall-clock time-out. The table was committed before
-its first run.
+RTL lines, each applied to a copy of the repository and never to the
+product, with the tests of its unit bench run against it. The table holds
+the old and new text of each line and the bench whose tests must catch
+the fault. ``make mutants`` runs every row (``MUTANT_JOBS`` rows at a
+time) and fails on a survivor that is not waived in
+``dv/mutants/waived.tsv`` or proved equivalent, on a row that does not
+build, on a row whose line is gone and on a wall-clock time-out. A test
+failure counts as a kill, and so does the cycle watchdog of a bench. A
+test listed in ``dv/known_failing.txt`` is not run against the rows.
+
+Lines are drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
+source, in turn from each unit, from control or datapath logic,
+whichever has fewer rows in the table (alternately when they are even),
+and each line gets the first applicable operator of a fixed list. Reset branches, assertion and cover
+macros and checker code are not drawn. A later draw only adds rows, on
+lines not drawn before, and a row leaves the table only when it does not
+build or its line is gone. Each draw was committed before its first run.
+
+===========  =====================================================================
+Rows         Draw
+===========  =====================================================================
+1 to 30      30 lines over every unit
+31 to 33     3 lines of ``nb_tree`` and ``nb_tree_engine``, after rows 7 and 18 left
+34 to 50     ``draw.py --since f124854 17 2 mdl lnk acc dec spy feat csr``: 17 lines
+             added or changed since the first draw (commit ``f124854``) in the
+             units named
+===========  =====================================================================
+
+The table holds 45 rows, 23 in control and 22 in datapath logic. Five
+rows have left it:
+
+=====  ==============================================================================
+Row    Reason
+=====  ==============================================================================
+7, 18  Line gone: the row decode moved from ``nb_tree_bank`` to ``nb_tree`` with the
+       second bank.
+16     Does not build: the faulty line indexes object 16, which does not exist, and
+       the project's elaboration (slang) refuses the copy.
+32     Does not build: the faulty line instantiates an engine beyond the enable
+       arrays.
+37     Does not build: the faulty loop writes cut bank 2, which does not exist.
+=====  ==============================================================================
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is proved equivalent
 to the product by ``dv/mutants/prove_equivalent.sh``, which runs eqy on
 the unit (or the module named in the list) with the fault applied, in
 every run. At most two survivors may be waived, each with its reason.
+Row 25 survived its first run, and ``unit/csr:ext`` was added to kill it.
 
-=====  ===========================================================  =============
-Row    Outcome                                                      Evidence
-=====  ===========================================================  =============
-7, 18  removed: their lines in ``nb_tree_bank`` are gone, because   line gone
-       the row decode moved to ``nb_tree`` with the second bank
-12     survives; waived (the fault is unobservable while            reason in
-       ``CTRL.ENABLE`` is 0 after reset)                            ``waived.tsv``
-16     removed: the faulty line indexes object 16, which does not   slang refuses
-       exist, and the project's elaboration refuses it              the copy
-22     survives; equivalent (``2'b1`` equals ``1'b1``)              eqy
-23     survives; equivalent (the narrower cast holds the phase)     eqy
-25     survived the first run; ``unit/csr:ext`` was added and       test
-       kills it
-30     survives; equivalent at 8 trees (out-of-range iteration)     eqy
-32     removed: the faulty line instantiates an engine beyond the   slang refuses
-       enable arrays, and the project's elaboration refuses it      the copy
-=====  ===========================================================  =============
+The outcome of every row in the last ``make mutants`` run is below. For a
+killed row it names the first failing test in the order of the test names.
 
-Rows 31 to 33 were drawn for the tree unit after rows 7 and 18 left the
-table.
+====  =====  ========  ======================  ========================================
+Row   Unit   Kind      File                    Outcome
+====  =====  ========  ======================  ========================================
+1     ttc    control   ``nb_ttc.sv``           killed by ``unit/lnk:all_faulty``
+2     lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+3     csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+4     mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+5     sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
+6     feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+8     acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+9     dec    control   ``nb_dec.sv``           killed by ``unit/dec:banks``
+10    mon    data      ``nb_mon.sv``           killed by ``unit/mon:boundary``
+11    spy    control   ``nb_spy_regs.sv``      killed by ``unit/spy:refusals``
+12    ttc    data      ``nb_ttc.sv``           survives, waived
+13    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+14    csr    data      ``nb_csr.sv``           killed by ``unit/csr:access``
+15    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+17    feat   control   ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+19    acc    control   ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+20    dec    data      ``nb_dec_delay.sv``     killed by ``unit/dec:bank_write``
+21    mon    control   ``nb_mon.sv``           killed by ``unit/mon:reset``
+22    spy    data      ``nb_spy_capture.sv``   survives, equivalent (eqy)
+23    ttc    control   ``nb_ttc.sv``           survives, equivalent (eqy)
+24    lnk    data      ``nb_lnk_align.sv``     killed by ``unit/lnk:all_faulty``
+25    csr    control   ``nb_csr.sv``           killed by ``unit/csr:ext``
+26    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+27    sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
+28    feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+29    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+30    acc    data      ``nb_acc.sv``           survives, equivalent at 8 trees (eqy)
+31    tree   control   ``nb_tree_engine.sv``   killed by ``unit/tree:banks``
+33    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+34    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:disable_copy``
+35    lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+36    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+38    spy    control   ``nb_spy_readout.sv``   killed by ``unit/spy:capture_short``
+39    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
+40    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+41    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+42    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+43    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+44    dec    control   ``nb_dec.sv``           killed by ``unit/dec:bank_write``
+45    spy    data      ``nb_spy_regs.sv``      killed by ``unit/spy:capture_short``
+46    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
+47    csr    control   ``nb_csr.sv``           killed by ``unit/csr:feature_regs``
+48    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+49    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+50    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+====  =====  ========  ======================  ========================================
 
-Every other row is killed by a test of its unit bench.
+The run reported 45 rows, 41 killed, 4 survivors (one waived, three
+proved equivalent) and no errors, in 39 minutes with two rows at a time
+on an 8-core machine shared with other jobs.
 
 Proofs and coverage
 -------------------

@@ -21,11 +21,21 @@ module nb_core_sva
     input epoch_t    epoch,
     input logic      model_valid,
     input model_wr_t model_wr,
+    input logic      fv_valid,
+    input tag_t      fv_tag,
+    input logic      leaf_valid,
+    input phase_t    leaf_phase,
+    input tag_t      leaf_tag,
+    input logic      score_valid,
+    input tag_t      score_tag,
     input decision_t early
 );
 
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
   localparam int unsigned Flight = Latency - LatLnk + 1;
+  localparam int unsigned FvStage = (Build == BuildObject) ? LatFeatObj : LatFeatTwr;
+  localparam int unsigned LeafStage = FvStage + LatFsel + LatTree;
+  localparam int unsigned ScoreStage = LeafStage + LatFold + LatAcc;
 
   logic      [  Flight-1:0] read_q;
   crossing_t [  Flight-1:0] crossing_q;
@@ -65,15 +75,32 @@ module nb_core_sva
   `NB_ASSERT(ReadToDecisionCrossing, early.valid |-> early.crossing == crossing_q[Flight-1], clk_i,
              rst_n)
   `NB_ASSERT(ReadToDecisionEpoch, early.valid |-> early.epoch == epoch_q[Flight], clk_i, rst_n)
-  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i,
-             rst_n)
+  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i, rst_n)
   `NB_ASSERT(ModelCauseErrored, early.valid && !valid_q[Flight] |-> early.error, clk_i, rst_n)
-  `NB_ASSERT(TagEpochAtRead, evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1],
-             clk_i, rst_n)
+  `NB_ASSERT(TagEpochAtRead,
+             evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1], clk_i, rst_n)
   `NB_ASSERT(TagModelAtRead, evt_valid && !valid_q[1] |-> evt_tag.cause.model, clk_i, rst_n)
-  `NB_ASSERT(TagNoModelCause, evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model,
-             clk_i, rst_n)
+  `NB_ASSERT(TagNoModelCause,
+             evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model, clk_i, rst_n)
+  `NB_ASSERT(TagBankIsEpochBit, evt_valid |-> evt_tag.bank == evt_tag.epoch[0], clk_i, rst_n)
   `NB_ASSERT(NoRowIntoFlightBank, model_wr.valid |-> !bank_busy[model_wr.bank], clk_i, rst_n)
+
+  // stamps at the inputs of nb_tree, nb_acc and nb_dec
+  `NB_ASSERT(FvAtStage, fv_valid == read_q[FvStage], clk_i, rst_n)
+  `NB_ASSERT(
+      FvStamp,
+      fv_valid |-> (fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]),
+      clk_i, rst_n)
+  `NB_ASSERT(LeafInFold, leaf_valid == |read_q[LeafStage+SlotCycles-1:LeafStage], clk_i, rst_n)
+  `NB_ASSERT(
+      LeafStamp,
+      leaf_valid |-> read_q[LeafStage+leaf_phase] && (leaf_tag.bank == bank_q[LeafStage+leaf_phase+1]) && (leaf_tag.epoch == epoch_q[LeafStage+leaf_phase+1]),
+      clk_i, rst_n)
+  `NB_ASSERT(ScoreAtStage, score_valid == read_q[ScoreStage], clk_i, rst_n)
+  `NB_ASSERT(
+      ScoreStamp,
+      score_valid |-> (score_tag.bank == bank_q[ScoreStage+1]) && (score_tag.epoch == epoch_q[ScoreStage+1]),
+      clk_i, rst_n)
 
 endmodule
 
@@ -81,13 +108,13 @@ endmodule
 module nb_ttc_sva
   import nb_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     running,
-    input phase_t                   phase,
-    input logic                     restart,
-    input crossing_t                crossing,
-    input logic [OrbitLenWidth-1:0] orbit_len
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          running,
+    input phase_t                        phase,
+    input logic                          restart,
+    input crossing_t                     crossing,
+    input logic      [OrbitLenWidth-1:0] orbit_len
 );
 
   logic      [SlotCycles-1:0] running_q;
@@ -112,9 +139,11 @@ module nb_ttc_sva
       : crossing_q[SlotCycles-1] + 1'b1;
 
   `NB_ASSERT(SlotPhaseSteps, running && running_q[0] |-> phase == phase_q + 1'b1)
-  `NB_ASSERT(SlotCrossingSteps, running && (phase == '0) && (running_q == '1) && !restart
-                                |-> crossing == crossing_next)
-  `NB_ASSERT(SlotCrossingHeld, running && (phase != '0) && running_q[0] |-> crossing == crossing_q[0])
+  `NB_ASSERT(
+      SlotCrossingSteps,
+      running && (phase == '0) && (running_q == '1) && !restart |-> crossing == crossing_next)
+  `NB_ASSERT(SlotCrossingHeld,
+             running && (phase != '0) && running_q[0] |-> crossing == crossing_q[0])
   `NB_ASSERT(RestartAtZero, restart |-> (crossing == '0) && (phase == '0))
 
 endmodule
@@ -139,13 +168,13 @@ module nb_fold_stage_sva
 
   localparam int unsigned Window = Stage + SlotCycles;
 
-  logic  [Window-1:1] accept_q;
-  bank_t [Window-1:1] bank_q;
-  tag_t  [Window-1:1] tag_q;
-  logic               in_fold;
-  phase_t             fold_phase;
-  bank_t              fold_bank;
-  tag_t               fold_tag;
+  logic   [Window-1:1] accept_q;
+  bank_t  [Window-1:1] bank_q;
+  tag_t   [Window-1:1] tag_q;
+  logic                in_fold;
+  phase_t              fold_phase;
+  bank_t               fold_bank;
+  tag_t                fold_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,11 +279,78 @@ module nb_tree_bank_sva
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     for (genvar p = 0; p < SlotCycles; p++) begin : g_slot
-      `NB_ASSERT(BankTakesRow, high_en_i[b][p]
-                               |=> (leaf_o[b][p] == $past(written.leaf))
-                               && (class_o[b][p] == $past(written.class_tag)))
+      `NB_ASSERT(BankTakesRow,
+                 high_en_i[b][p] |=> (leaf_o[b][p] == $past(
+                     written.leaf
+                 )) && (class_o[b][p] == $past(
+                     written.class_tag
+                 )))
     end
   end
+
+endmodule
+
+// output delay line, bound into nb_dec_delay
+module nb_dec_delay_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned Width = 127
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     valid_i,
+    input logic [        Width-1:0] data_i,
+    input logic [OutDelayWidth-1:0] distance_i,
+    input logic                     valid_o,
+    input logic [        Width-1:0] data_o
+);
+
+  localparam int unsigned Depth = OutDelayDepth;
+  localparam int unsigned HeldWidth = OutDelayWidth + 1;
+
+  // records of the last Depth cycles, none before reset
+  logic [Depth-1:0]            history_valid_q;
+  logic [Depth-1:0][Width-1:0] history_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[Depth-2:0], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_data_q <= {history_data_q[Depth-2:0], data_i};
+  end
+
+  // the rule holds once OUT_DELAY has been stable for a whole line, and from reset on
+  logic [OutDelayWidth-1:0] distance_q;
+  logic [    HeldWidth-1:0] held_q;
+  logic                     settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= HeldWidth'(Depth);
+    end else if (distance_i != distance_q) begin
+      held_q <= '0;
+    end else if (held_q != HeldWidth'(Depth)) begin
+      held_q <= held_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    distance_q <= distance_i;
+  end
+
+  assign settled = (held_q == HeldWidth'(Depth)) && (distance_i == distance_q);
+
+  `NB_ASSERT(
+      DelayBypass,
+      settled && (distance_i == '0) |-> (valid_o == valid_i) && (!valid_o || (data_o == data_i)))
+  `NB_ASSERT(
+      DelayExact,
+      settled && (distance_i != '0) |-> (valid_o == history_valid_q[distance_i-1'b1]) && (!valid_o || (data_o == history_data_q[distance_i-1'b1])))
 
 endmodule
 
@@ -271,6 +367,13 @@ bind nb_core nb_core_sva #(
     .epoch,
     .model_valid,
     .model_wr,
+    .fv_valid,
+    .fv_tag,
+    .leaf_valid,
+    .leaf_phase,
+    .leaf_tag,
+    .score_valid,
+    .score_tag,
     .early
 );
 
@@ -387,6 +490,18 @@ bind nb_tree_bank nb_tree_bank_sva u_bank_sva (
     .high_en_i,
     .leaf_o,
     .class_o
+);
+
+bind nb_dec_delay nb_dec_delay_sva #(
+    .Width(Width)
+) u_delay_sva (
+    .clk_i,
+    .rst_ni,
+    .valid_i,
+    .data_i,
+    .distance_i,
+    .valid_o,
+    .data_o
 );
 
 // verilator lint_on UNUSEDSIGNAL

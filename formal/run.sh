@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# runs every proof, prints one line each and a closing count, fails unless all pass
+# runs every proof and then the concurrent forms in simulation, prints one line each and a
+# closing count, fails unless all pass
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
@@ -9,8 +10,10 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# sby file, task, engine and depth
+# sby file, task, engine and depth, the longest first
 proofs=(
+  "nb_core reach_obj abc-bmc3 reach,depth=90"
+  "nb_core reach_twr abc-bmc3 reach,depth=90"
   "nb_core latency_obj abc-pdr unbounded"
   "nb_core order_obj abc-pdr unbounded"
   "nb_core epoch_obj abc-pdr unbounded"
@@ -19,6 +22,7 @@ proofs=(
   "nb_core epoch_twr abc-pdr unbounded"
   "nb_ttc slots smtbmc-bitwuzla k-induction,depth=8"
   "nb_dec_delay delay smtbmc-yices k-induction,depth=4"
+  "nb_dec_delay delay_macro smtbmc-yices k-induction,depth=4"
   "nb_tree fold_4 abc-pdr unbounded"
   "nb_tree fold_8 abc-pdr unbounded"
   "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"
@@ -39,7 +43,15 @@ run_proof() {
     result=$(awk '{print $1}' "$dir/status")
   fi
   [ -z "$result" ] && result=ERROR
-  printf '%-6s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
+  # a reach task passes when sby finds the trace it expects, and only then
+  if [ "${depth%%,*}" = reach ]; then
+    if [ "$result" = FAIL ] && [ "$rc" -eq 0 ]; then
+      result=REACHED
+    elif [ "$result" = PASS ]; then
+      result=UNREACHED
+    fi
+  fi
+  printf '%-9s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
     >"$out/${sby}_${task}.result"
 }
 export -f run_proof
@@ -55,7 +67,7 @@ for proof in "${proofs[@]}"; do
   file="$out/${sby}_${task}.result"
   if [ -f "$file" ]; then
     cat "$file"
-    if [ "$(awk '{print $1}' "$file")" = PASS ]; then
+    if [ "$(awk '{print $1}' "$file")" = PASS ] || [ "$(awk '{print $1}' "$file")" = REACHED ]; then
       pass=$((pass + 1))
       continue
     fi
@@ -64,5 +76,19 @@ for proof in "${proofs[@]}"; do
   fi
   fail=$((fail + 1))
 done
+
+# concurrent forms of the same properties, in simulation
+start=$(date +%s)
+sva=PASS
+"$root/formal/sva.sh" "$out/sva" >"$out/sva.log" 2>&1 || sva=FAIL
+printf '%-9s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" \
+  $(($(date +%s) - start))
+if [ "$sva" = PASS ]; then
+  pass=$((pass + 1))
+else
+  fail=$((fail + 1))
+  grep -E '^(FAIL|BUILD FAILED)' "$out/sva.log"
+fi
+
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

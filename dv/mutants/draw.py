@@ -2,12 +2,20 @@
 """Draw planted test bugs (mutants) on RTL lines and append them to mutants.tsv.
 
 Lines are drawn with shuf from a fixed random source, in turn from each
-unit and alternately from control and datapath logic, and each drawn line
+unit, from control or datapath logic, whichever has fewer rows in the table
+(alternately when they are even), and each drawn line
 gets the first operator of a fixed list that applies to it. Reset branches
-and assertions are not drawn. Rows already in the table are
-kept; a new draw only adds rows for lines not drawn before.
+(from ``if (!rst_ni) begin`` to its end), assertion and cover macros with
+their continuation lines, and checker code under ``ifndef SYNTHESIS`` are
+not drawn. Rows already in the table are
+kept; a new draw only adds rows for lines not drawn before, by line number
+or by text.
 
-usage: draw.py COUNT SEED UNIT...   (UNIT as in the unit table below)
+With --since REV, only lines that were added or changed after the commit
+REV are drawn (git diff REV of each file, new side), so that a later draw
+covers the lines changed since the draw before it.
+
+usage: draw.py [--since REV] COUNT SEED UNIT...   (UNIT as in the unit table below)
 """
 import hashlib
 import os
@@ -63,15 +71,61 @@ SKIP = re.compile(
     r"typedef|logic|genvar|function|endfunction|end|begin|else\s*$|always)|NB_ASSERT|NB_COVER|rst_n|\$")
 
 
-def candidates(pattern):
+RESET = re.compile(r"\bif\s*\(\s*!\s*\(?\s*rst_n\w*\s*\)?\s*\)\s*begin\b")
+MACRO = re.compile(r"`NB_(ASSERT|COVER)\w*\s*\(")
+
+
+def changed_lines(name, since):
+    """Line numbers of rtl/NAME added or changed after commit SINCE."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", f"rtl/{name}"],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + length))
+    return numbers
+
+
+def candidates(pattern, since=None):
     rows = []
     rtl = os.path.join(ROOT, "rtl")
     for name in sorted(os.listdir(rtl)):
         if not re.fullmatch(pattern, name):
             continue
+        changed = changed_lines(name, since) if since else None
+        reset_depth = 0
+        macro_depth = 0
+        checks = False
         with open(os.path.join(rtl, name)) as handle:
             for number, text in enumerate(handle, 1):
                 line = text.rstrip("\n")
+                code = line.split("//")[0]
+                # checker code that synthesis leaves out
+                if re.match(r"\s*`ifndef\s+SYNTHESIS\b", code):
+                    checks = True
+                    continue
+                if checks:
+                    checks = not re.match(r"\s*`(endif|else)\b", code)
+                    continue
+                # statements of a reset branch, up to its closing end
+                if reset_depth > 0:
+                    for token in re.findall(r"\b(begin|end)\b", code):
+                        reset_depth += 1 if token == "begin" else -1
+                        if reset_depth == 0:
+                            break
+                    continue
+                if RESET.search(code):
+                    reset_depth = 1
+                    continue
+                # continuation lines of an assertion or cover macro
+                if macro_depth > 0:
+                    macro_depth += code.count("(") - code.count(")")
+                    continue
+                if MACRO.search(code):
+                    macro_depth = code.count("(") - code.count(")")
+                    continue
+                if changed is not None and number not in changed:
+                    continue
                 if SKIP.search(line) or not line.strip():
                     continue
                 mutated = mutate(line)
@@ -107,31 +161,40 @@ def shuf(items, seed):
 
 
 def main():
-    count, seed, units = int(sys.argv[1]), int(sys.argv[2]), sys.argv[3:]
+    args = sys.argv[1:]
+    since = None
+    if args[:1] == ["--since"]:
+        since, args = args[1], args[2:]
+    count, seed, units = int(args[0]), int(args[1]), args[2:]
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle
                         if line.strip() and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[2], row[3]) for row in existing}
+    taken_text = {(row[2], row[6]) for row in existing}
 
     # per unit and kind, lines in shuf order
     pools = {}
     for number, unit in enumerate(units):
         pattern, test = UNITS[unit]
         rows = [(unit, test, file, line, kind, old, new)
-                for file, line, kind, old, new in candidates(pattern)
-                if (file, str(line)) not in taken]
+                for file, line, kind, old, new in candidates(pattern, since)
+                if (file, str(line)) not in taken and (file, old.strip()) not in taken_text]
         for kind in ("control", "data"):
             pools[(unit, kind)] = shuf([row for row in rows if row[4] == kind],
                                        seed * 100 + number * 2 + (kind == "data"))
 
-    # round robin over the units, alternating control and data
+    # round robin over the units, taking the kind that is short in the table, else alternating
     drawn = []
     turn = 0
     while len(drawn) < count and any(pools.values()):
         unit = units[turn % len(units)]
+        kinds = [row[4] for row in existing] + [row[4] for row in drawn]
+        short = kinds.count("control") - kinds.count("data")
         kind = "control" if (turn // len(units) + turn % len(units)) % 2 == 0 else "data"
+        if short != 0:
+            kind = "data" if short > 0 else "control"
         for choice in (kind, "data" if kind == "control" else "control"):
             if pools[(unit, choice)]:
                 drawn.append(pools[(unit, choice)].pop(0))
