@@ -37,7 +37,7 @@ SYNTH_ORFS = $(ORFS) $(if $(filter $(UNIT),$(ENGINE_BUILDS)),HARD_ENGINE=1 FLOW_
 
 TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
-.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine gate clean
+.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine netlist gate clean
 
 synth:
 	@for top in $(TOPS); do \
@@ -74,15 +74,19 @@ endif
 	$(SYNTH_ORFS) synth
 	$(SYNTH_ORFS) $(TIMING) TIMING_STAGE=synth RUN_LOG_NAME_STEM=timing_synth
 
+netlist: check-unit
+	$(SYNTH_ORFS) synth
+
 # layout is flat, nb_tree included
 pnr-unit: check-unit
 	$(ORFS) finish
 	$(ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
 
-# gate-level check of the object build at a reduced size
+# gate-level check of the object build at a reduced size. It takes the
+# netlist whatever its slack, which synth-unit reports.
 gate:
 	$(MAKE) --no-print-directory synth-engine
-	$(MAKE) --no-print-directory synth-unit UNIT=nb_top_obj PARAMS='NumTrees $(GATE_TREES)'
+	$(MAKE) --no-print-directory netlist UNIT=nb_top_obj PARAMS='NumTrees $(GATE_TREES)'
 	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(GATE_TREES) \
 	  $(RESULTS)/nb_top_obj_NumTrees$(GATE_TREES)/engine/1_2_yosys.v $(ENGINE_RESULTS)/1_2_yosys.v
 

@@ -18,7 +18,8 @@ cd "$root"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/*RVT*.v "$cells/empty.v" dv/gate/nb_gate_macros.sv)
 events=${GATE_EVENTS:-20}
-seed=${GATE_SEED:-1}
+# seed 13 gives both accept values and 13 distinct words over the 20 events
+seed=${GATE_SEED:-13}
 
 run_bench() {
   local name=$1

@@ -23,7 +23,11 @@ enum {
   PAYLOAD_WORDS = 32,
   SINE_ENTRIES = 256,
   ALGOS = 32,
-  CLASSES = 4
+  CLASSES = 4,
+  GATHER = 8,
+  NODES = 31,
+  LEAVES = 32,
+  OBJ_FEATURES = 48
 };
 
 static const double PI = 3.141592653589793;
@@ -109,11 +113,28 @@ int main(int argc, char **argv) {
   reg_write(NB_VETO_OFFSET, rng_word() & rng_word() & rng_word() & ~mask);
   for (int a = 0; a < ALGOS; a++) reg_write(NB_PRESCALE_OFFSET(a), (uint32_t)rng_range(0, 3));
 
-  /* random trees, biases and cuts near the scores they give */
+  /* random trees on the object features with thresholds in the ranges of
+     the feature codes, and biases and cuts near the scores they give */
   uint32_t row[ROW_WORDS];
-  for (int r = 0; r < 2 * num_trees; r++) {
-    for (int w = 0; w < ROW_WORDS; w++) row[w] = rng_word();
-    write_row(r, row);
+  for (int t = 0; t < num_trees; t++) {
+    uint32_t record[2 * ROW_WORDS];
+    memset(record, 0, sizeof(record));
+    for (int g = 0; g < GATHER; g++) set_field(record, 6 * g, 6, (uint32_t)rng_range(0, OBJ_FEATURES - 1));
+    for (int n = 0; n < NODES; n++) {
+      uint32_t threshold;
+      switch (rng_word() % 4u) {
+        case 0: threshold = rng_word() % 4096u; break;
+        case 1: threshold = 32768u - 2048u + rng_word() % 4096u; break;
+        case 2: threshold = rng_word() % 16u; break;
+        default: threshold = rng_word() & 0xFFFFu; break;
+      }
+      set_field(record, 48 + 3 * n, 3, rng_word() & 7u);
+      set_field(record, 141 + 16 * n, 16, threshold);
+    }
+    for (int m = 0; m < LEAVES; m++) set_field(record, 637 + 12 * m, 12, rng_word() & 0xFFFu);
+    set_field(record, 1021, 2, rng_word() & 3u);
+    write_row(2 * t, record);
+    write_row(2 * t + 1, record + ROW_WORDS);
   }
   memset(row, 0, sizeof(row));
   for (int c = 0; c < CLASSES; c++) set_field(row, 18 * c, 18, (uint32_t)rng_range(-2000, 2000));
