@@ -90,6 +90,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make gate` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | CI_COVERAGE | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
