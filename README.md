@@ -90,6 +90,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
+| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make gate` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | CI_COVERAGE | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
@@ -101,7 +102,8 @@ runs the 8-tree netlist of the object build in Icarus (see
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_ttc`, `nb_sort` and `nb_mon` on the current RTL, and
+- `make pnr` has laid out `nb_sort`, `nb_mon` and `nb_csr` on the current
+  RTL, `nb_ttc` on its RTL before the last run-start fix, and
   `nb_acc` on an earlier copy before the second model bank. The other
   units have not been laid out. `nb_tree` at 32 trees needs the engine
   hardened as a macro and assembled in the stock hierarchical flow, which
