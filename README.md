@@ -87,7 +87,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +377.6 ps, `nb_top_twr` +434.8 ps) | `make synth`, `make -C syn synth-unit` |
-| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
+| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations, on the RTL before the last run-start fix | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
