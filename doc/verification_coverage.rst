@@ -112,15 +112,19 @@ are below the threshold and ``~`` when some are.
 Results
 -------
 
-The figures below are those of the last ``make coverage`` run over every
-test of ``make test``, as printed in its summary.
+The figures below were printed by ``make coverage`` in a run of ``.ci/run``
+from a fresh clone, over every test of ``make test`` (181 instrumented
+tests, all passing).
 
-==============  ============  ============  ==========================
-Metric          Points hit    Points        Target
-==============  ============  ============  ==========================
-Line            not measured  not measured  90 %
-Branch          not measured  not measured  90 %
-Cover point     not measured  not measured  all, in any specialization
-==============  ============  ============  ==========================
+==============  ==============  ======  ==========================
+Metric          Points hit      Points  Target
+==============  ==============  ======  ==========================
+Line            876 (99.5 %)    880     90 %
+Branch          1,213 (97.7 %)  1,242   90 %
+Cover point     16              16      all, in any specialization
+==============  ==============  ======  ==========================
+
+The summary's user figure in that run was 40 of 47, because it counts
+each cover point once per specialization of its module.
 
 The points not hit are those marked in ``annotated/`` of that run.

@@ -87,23 +87,23 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +377.6 ps, `nb_top_twr` +434.8 ps) | `make synth`, `make -C syn synth-unit` |
-| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +797.1 / +38.9 ps at WC, +1194.8 / +36.9 ps at BC, 0 violations, on the RTL before the last run-start fix | `make -C syn pnr-unit UNIT=nb_ttc` |
+| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +915.0 / +38.2 ps at WC, +1194.7 / +37.4 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make gate` |
-| Line and branch coverage | at least 90 % of points, every cover point hit | CI_COVERAGE | `make coverage` |
+| Line and branch coverage | at least 90 % of points, every cover point hit | 876 of 880 line points (99.5 %), 1,213 of 1,242 branch points (97.7 %), 16 of 16 cover points | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
-| CI run time | about 30 minutes | CI_TIME | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 3,296 s on 8 cores, above the aim | `.ci/run` (`make ci`) |
 
 ## Known issues
 
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_sort`, `nb_mon` and `nb_csr` on the current
-  RTL, `nb_ttc` on its RTL before the last run-start fix, and
+- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon` and `nb_csr` on
+  the current RTL, and
   `nb_acc` on an earlier copy before the second model bank. The other
   units have not been laid out. `nb_tree` at 32 trees needs the engine
   hardened as a macro and assembled in the stock hierarchical flow, which
@@ -124,3 +124,7 @@ by a test or by reasoning, with its reason.
   select their fields by the bank in the tag, and do not cover the
   datapath, replayed data or the output register of `nb_dec`. See the
   formal verification document.
+- A CI run takes 3,296 s on 8 cores, above the half-hour aim. Most of it
+  is `make mutants`, which builds a unit bench once per planted test bug,
+  `make coverage`, which builds and runs every bench again, and the
+  concurrent forms of the proofs in `make formal`.
