@@ -86,7 +86,7 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +377.6 ps, `nb_top_twr` +434.8 ps) | `make synth`, `make -C syn synth-unit` |
+| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +378.6 ps, `nb_top_twr` +466.4 ps) | `make synth`, `make -C syn synth-unit` |
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +915.0 / +38.2 ps at WC, +1194.7 / +37.4 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
@@ -128,3 +128,8 @@ by a test or by reasoning, with its reason.
   is `make mutants`, which builds a unit bench once per planted test bug,
   `make coverage`, which builds and runs every bench again, and the
   concurrent forms of the proofs in `make formal`.
+- `nb_top_obj` at 8 trees misses setup at WC by 23.0 ps after synthesis,
+  from `apb_pwdata_i` through the `CTRL.RESYNC` strobe of `nb_csr` and the
+  restart logic of `nb_ttc` into the orbit counter
+  (`make -C syn synth-unit UNIT=nb_top_obj PARAMS='NumTrees 8'`). The same
+  endpoint keeps +378.6 ps at 128 trees. The strobe is not yet registered.
