@@ -9,6 +9,8 @@ class nb_apb_txn;
   int        waits;
   longint    start_cycle;
   longint    done_cycle;
+  // a copy ran in the first access cycle of a transfer with wait states
+  bit        copy_at_access;
 endclass
 
 class nb_apb_driver;

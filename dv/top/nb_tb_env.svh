@@ -310,25 +310,47 @@ class nb_env;
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
-    if (txn != null && commit_ends_now() && commit_access(txn)) begin
-      // the commit is over in this cycle, so the access sees it done, and a read in this cycle
-      // would still need the old bank
-      if (run_known && cycle >= base && (cycle - base) % 4 == 0)
-        fail($sformatf({"access to 0x%03h completes in the cycle of an epoch change and a ",
-                        "read, adjust the test"}, txn.addr));
-      commit_finish();
+    if (txn != null && read_cycle() && (commit_ends_now() && commit_access(txn) ||
+                                        spy_command(txn))) begin
+      // The event read in this cycle is stamped with the state before the access, so it is read
+      // first, with the old bank. The access then sees the commit done.
+      access_after_read(txn);
+    end else begin
+      if (txn != null && commit_ends_now() && commit_access(txn)) commit_finish();
+      if (txn != null) apb_done(txn);
+      align_step();
+      if (run_known) slot_step();
     end
-    if (txn != null) apb_done(txn);
     if (apb.waits > 4) fail("APB transfer without pready");
-    align_step();
-    if (run_known) slot_step();
     commit_step();
+    if (apb.current != null && apb.state == nb_apb_driver::Access && apb.waits == 1)
+      apb.current.copy_at_access = commit.copying;
     board.step(cycle, decisions.sample(), out_delay);
     spy_sample();
     while (mon_cause_next < mon_snaps.size() && mon_snaps[mon_cause_next].change <= cycle) begin
       cause_seen[IrqMonSnapshot] = 1;
       mon_cause_next++;
     end
+  endfunction
+
+  function bit read_cycle();
+    return run_known && cycle >= base && (cycle - base) % 4 == 0;
+  endfunction
+
+  function bit spy_command(nb_apb_txn txn);
+    return txn.write && txn.addr == RegSpyCtrl && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0;
+  endfunction
+
+  // a resync written here is given to the read of this cycle, as in every other cycle
+  function void access_after_read(nb_apb_txn txn);
+    bit resync_written;
+    resync_written = txn.write && txn.addr == RegCtrl && txn.data[1] && !expect_refusal(txn);
+    if (resync_written) resync_event(cycle);
+    align_step();
+    if (run_known) slot_step();
+    if (commit_ends_now() && commit_access(txn)) commit_finish();
+    apb_done(txn);
+    if (resync_written) resync_now = 0;
   endfunction
 
   // reset
@@ -394,7 +416,7 @@ class nb_env;
     if (txn.addr == RegModelData) begin
       if (!row_exists(model_row)) return 1;
       if (txn.write && (txn.strb != 4'hF || busy_commit)) return 1;
-      if (!txn.write && commit.copying) return 1;
+      if (!txn.write && (commit.copying || txn.copy_at_access)) return 1;
     end
     if (txn.write && timing_register(txn.addr) && enabled) return 1;
     if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
@@ -909,7 +931,7 @@ class nb_env;
     spy_stop_on_error = txn.data[2];
     if (run_known && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0) begin
       int phase = int'((txn.done_cycle - base) % 4);
-      if (txn.done_cycle >= base && !(phase inside {1, 2}))
+      if (txn.done_cycle >= base && phase == 3)
         fail($sformatf("spy command 0x%02h completed in slot phase %0d, adjust the test",
                        txn.data[4:0], phase));
     end

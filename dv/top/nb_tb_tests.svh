@@ -41,7 +41,7 @@ class nb_tests;
 
   task run(string name);
     if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4", "uc3_tower",
-                                                 "commit_resync", "unmapped"})) begin
+                                                 "commit_resync", "unmapped", "commit_meet"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -60,6 +60,7 @@ class nb_tests;
       "uc4_mon": uc4_mon();
       "commit_resync": more.commit_resync();
       "commit_traffic": more.commit_traffic();
+      "commit_meet": more.commit_meet();
       "uc2_resync": more.uc2_resync();
       "spy_commit": more.spy_commit();
       "reset_ready": more.reset_ready();

@@ -11,6 +11,9 @@ class nb_tests_model;
   copy_t   copies[$];
   longint  epoch_changes[$];
   bit      watching;
+  longint  meeting_cycles[$];
+  int      meeting_epochs[$];
+  string   meeting_names[$];
 
   function new(nb_tests tests);
     this.tests = tests;
@@ -549,6 +552,206 @@ class nb_tests_model;
     tests.print_summary();
     tests.check_latency();
     tests.counters_check();
+  endtask
+
+  // an access that completes in the given cycle
+  task access_at(bit write, bit [11:0] addr, bit [31:0] data, longint target,
+                 output nb_apb_txn txn);
+    int waits;
+    waits = !write && addr == RegModelData ? 1 : 0;
+    env.check(env.cycle < target - 12, $sformatf("access to 0x%03h for cycle %0d planned too late",
+                                                 addr, target));
+    wait (env.cycle >= target - 12);
+    env.wait_apb_idle();
+    wait (env.cycle >= target - 2 - waits);
+    txn = new();
+    txn.write = write;
+    txn.addr = addr;
+    txn.data = data;
+    txn.strb = 4'hF;
+    env.apb.push(txn);
+    wait (txn.done);
+    env.check(txn.done_cycle == target,
+              $sformatf("access to 0x%03h completed in cycle %0d, planned %0d", addr,
+                        txn.done_cycle, target));
+  endtask
+
+  // A request in phase 0 of a window slot starts the copy in phase 1, so the epoch changes in a
+  // read cycle. Returns that cycle.
+  task commit_on_read(longint slot);
+    tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, slot, 0);
+    env.wait_cycles(2);
+    env.check(env.commit.copying && env.commit.copy_start == env.cycle - 1,
+              "the copy did not start in the cycle after the request");
+  endtask
+
+  // an epoch change in a read cycle, checked once its decisions are out
+  function void meeting(longint change, string what);
+    env.check((change - env.base) % 4 == 0 && env.commit.epoch_change == change,
+              $sformatf("%s: the epoch changed in cycle %0d, not in the read cycle %0d", what,
+                        env.commit.epoch_change, change));
+    meeting_cycles.push_back(change);
+    meeting_epochs.push_back(env.commit.dones - 1);
+    meeting_names.push_back(what);
+  endfunction
+
+  // the event read in the cycle of the epoch change keeps the old epoch, the next one has the new
+  function void check_meetings();
+    foreach (meeting_cycles[i]) begin
+      longint    slot;
+      int        old_epoch;
+      observed_t earlier;
+      observed_t later;
+      slot = (meeting_cycles[i] - env.base) / 4;
+      old_epoch = meeting_epochs[i];
+      if (!env.board.kept.exists(slot) || !env.board.kept.exists(slot + 1)) begin
+        env.fail($sformatf("%s: no decisions kept for slots %0d and %0d", meeting_names[i], slot,
+                           slot + 1));
+        continue;
+      end
+      earlier = env.board.kept[slot];
+      later = env.board.kept[slot+1];
+      env.check(earlier.epoch == 8'(old_epoch) && later.epoch == 8'(old_epoch + 1),
+                $sformatf("%s: slots %0d and %0d have epochs %0d and %0d, expected %0d and %0d",
+                          meeting_names[i], slot, slot + 1, earlier.epoch, later.epoch, old_epoch,
+                          old_epoch + 1));
+      if (old_epoch == 0)
+        env.check(earlier.error === 1'b1 && later.error === 1'b0,
+                  $sformatf("%s: error bits %0d and %0d around the first epoch change",
+                            meeting_names[i], earlier.error, later.error));
+    end
+  endfunction
+
+  // CTRL, MODEL_DATA and SPY_CTRL accesses in the cycle in which the epoch changes and an event
+  // is read
+  task commit_meet();
+    int        orbit_slots = 500;
+    int        window_start = 200;
+    int        window_len = 160;
+    longint    change;
+    longint    window;
+    nb_apb_txn txn;
+    int        value;
+    int        entries;
+    int        epoch;
+    bit [31:0] bias_word;
+    tests.reset_block(0);
+    tests.timing(orbit_slots, window_start, window_len, 0, LinkEnAll);
+    env.load_sine();
+    tests.decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(tests.case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_2.hex"));
+    env.lead = '{2, 0, 1, 3};
+    env.send_links = 4'hF;
+    env.first_slot = 4;
+    env.last_slot = 7 * orbit_slots + 100;
+    for (int orbit = 0; orbit < 8; orbit++)
+      for (int k = 0; k < window_len; k++) env.intrude[orbit*orbit_slots+window_start+k] = 1;
+    env.board.keep = 1;
+    env.start_run(0, 0);
+
+    // CTRL.COMMIT at the first epoch change: the event read then still has the model cause,
+    // and the request makes a new commit pending that waits for the in-flight rule
+    commit_on_read(window_start + 5);
+    change = env.commit.last_row + 1;
+    access_at(1, RegCtrl, CtrlEnable | CtrlCommit, change, txn);
+    meeting(change, "CTRL.COMMIT");
+    env.check(env.commit.pending && !env.commit.copying && env.commit.pending_from == change + 1,
+              "CTRL.COMMIT in the cycle of the epoch change did not make a commit pending");
+    env.check_status();
+    wait_commits(2);
+    env.check(env.commit.copy_start == change + LatencySpec - 2,
+              $sformatf("the second copy started in cycle %0d, the epoch changed in %0d",
+                        env.commit.copy_start, change));
+
+    // a MODEL_DATA write is taken into the shadow and reaches the bank with the next commit
+    env.load_model(variant(8));
+    env.write(RegModelAddr, RowBias << 4);
+    window = orbit_slots + window_start;
+    commit_on_read(window + 5);
+    change = env.commit.last_row + 1;
+    epoch = env.commit.dones;
+    bias_word = env.rng.word();
+    access_at(1, RegModelData, bias_word, change, txn);
+    meeting(change, "MODEL_DATA write");
+    env.check(!txn.err, "MODEL_DATA write in the cycle of the epoch change refused");
+    env.write(RegCtrl, CtrlEnable | CtrlCommit);
+    wait_commits(epoch + 2);
+    env.write(RegModelAddr, RowBias << 4);
+    env.read_check(RegModelData, bias_word, 32'hFFFFFFFF, "MODEL_DATA written at the epoch change");
+
+    // a MODEL_DATA read whose first access cycle writes the last row is refused
+    env.load_model(variant(8));
+    env.write(RegModelAddr, RowBias << 4 | 1);
+    window = 2 * orbit_slots + window_start;
+    commit_on_read(window + 5);
+    change = env.commit.last_row + 1;
+    access_at(0, RegModelData, 0, change, txn);
+    meeting(change, "MODEL_DATA read");
+    env.check(txn.err && txn.rdata == 0,
+              $sformatf("MODEL_DATA read during the last row: 0x%08h error %0d", txn.rdata,
+                        txn.err));
+    env.read_check(RegModelAddr, RowBias << 4 | 1, 32'h1FFF, "MODEL_ADDR after the refused read");
+
+    // one that starts its access in the cycle of the epoch change is answered
+    env.load_model(variant(8));
+    env.write(RegModelAddr, RowBias << 4 | 1);
+    window = 3 * orbit_slots + window_start;
+    commit_on_read(window + 5);
+    change = env.commit.last_row + 1;
+    access_at(0, RegModelData, 0, change + 1, txn);
+    meeting(change, "MODEL_DATA read after the last row");
+    void'(nbm_reg_read(int'(RegModelData), value));
+    env.check(!txn.err && txn.rdata == 32'(value),
+              $sformatf("MODEL_DATA read after the last row: 0x%08h error %0d, model 0x%08h",
+                        txn.rdata, txn.err, value));
+    env.read_check(RegModelAddr, RowBias << 4 | 2, 32'h1FFF, "MODEL_ADDR after the read");
+
+    // SPY_CTRL.ARM: the event read in the same cycle is not captured and committed is cleared
+    env.load_model(variant(8));
+    window = 4 * orbit_slots + window_start;
+    commit_on_read(window + 5);
+    change = env.commit.last_row + 1;
+    access_at(1, RegSpyCtrl, SpyArm, change, txn);
+    meeting(change, "SPY_CTRL.ARM");
+    env.check(nbm_spy_committed() == 0, "the model keeps committed set after the arm");
+    tests.command_at(RegSpyCtrl, SpyStop, (change - env.base) / 4 + 30, 2);
+    tests.spy_stopped_wait(400, "capture stop after the arm");
+    tests.spy_status_check(4'h2, "SPY_STATUS after an arm at the epoch change");
+    entries = env.spy_ring.size();
+    env.check(entries == 30 && env.spy_ring[0].slot == (change - env.base) / 4 + 1,
+              $sformatf("%0d entries, the first from slot %0d", entries, env.spy_ring[0].slot));
+    tests.spy_readout(0, entries, 100);
+
+    // SPY_CTRL.STOP: the event read in the same cycle is the last one captured
+    env.load_model(variant(8));
+    window = 5 * orbit_slots + window_start;
+    tests.command_at(RegSpyCtrl, SpyArm, window + 1, 2);
+    commit_on_read(window + 5);
+    change = env.commit.last_row + 1;
+    epoch = env.commit.dones;
+    access_at(1, RegSpyCtrl, SpyStop, change, txn);
+    meeting(change, "SPY_CTRL.STOP");
+    tests.spy_stopped_wait(400, "capture stop at the epoch change");
+    tests.spy_status_check(4'h2, "SPY_STATUS after a stop at the epoch change");
+    entries = env.spy_ring.size();
+    env.check(entries != 0 && env.spy_ring[entries-1].slot == (change - env.base) / 4 &&
+              env.spy_ring[entries-1].epoch == 8'(epoch),
+              $sformatf("%0d entries, the last from slot %0d with epoch %0d", entries,
+                        env.spy_ring[entries-1].slot, env.spy_ring[entries-1].epoch));
+    tests.spy_readout(0, entries, 100);
+
+    env.stop_run();
+    env.drain();
+    tests.print_summary();
+    check_meetings();
+    env.check(meeting_cycles.size() == 6, $sformatf("%0d accesses met an epoch change",
+                                                    meeting_cycles.size()));
+    env.check(env.commit.dones == 8 && env.commit.aborts == 0,
+              $sformatf("%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
+    tests.check_latency();
+    tests.counters_check();
+    env.check_status();
   endtask
 
   // the tower build has no HT_THRESHOLD, DR2_SHIFT or SINE

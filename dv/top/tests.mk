@@ -16,3 +16,4 @@ TOP_TESTS += top:spy_commit
 TOP_TESTS += top:reset_ready
 TOP_TESTS += top:lead3_resync
 TOP_TESTS += top:dr2_shift
+TOP_TESTS += top:commit_meet
