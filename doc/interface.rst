@@ -523,7 +523,11 @@ commit, the epoch and the model valid bit.
 
 While a commit is pending or copying, writes to ``MODEL_DATA`` are refused
 with ``pslverr``. Reads of ``MODEL_DATA`` during a copy are refused with
-``pslverr`` and read 0.
+``pslverr`` and read 0. The copy runs from its start cycle to the cycle in
+which its last row is written. An access is judged in its first access
+cycle, so a ``MODEL_DATA`` read whose wait state falls in the cycle of the
+last row is refused, although it completes in the cycle in which ``EPOCH``
+increments.
 
 Epoch
 ~~~~~
@@ -794,4 +798,17 @@ Window end in the cycle of a decision                the decision counts in its 
 ``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments   ``SPY_STATUS.committed`` is cleared,
                                                      because every event of the new capture
                                                      is read after the commit
+Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, with the old
+                                                     epoch and model valid bit, whatever
+                                                     access completes in that cycle
+``CTRL.COMMIT`` in the cycle ``EPOCH`` increments    a new commit is pending from the next
+                                                     cycle
+``MODEL_DATA`` write as ``EPOCH`` increments         accepted, and it changes the shadow
+                                                     only
+``MODEL_DATA`` read ending as ``EPOCH`` increments   refused, because its first access
+                                                     cycle wrote the last row
+``SPY_CTRL`` command completing in a read cycle      acts from the next read, so an ``ARM``
+                                                     does not capture the event read in its
+                                                     cycle, a ``STOP`` does, and that event
+                                                     is live after a ``PLAY``
 ==================================================  ======================================

@@ -95,7 +95,8 @@ Bench                  What it checks
                        monitors, ``SPY_START``, a stopped monitor, and the link,
                        commit, reset and register tests listed below
 ``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
-                       a restart in mid-copy, the unmapped feature registers
+                       a restart in mid-copy, accesses that meet an epoch change, the
+                       unmapped feature registers
 =====================  ===============================================================
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
@@ -107,10 +108,63 @@ The top-level testbench predicts every commit from the specification: the
 cycle the copy starts, the abort when a window closes, a restart takes
 effect or the block is disabled, and the epoch change in the cycle after
 the last row. The reference model then evaluates each event with the bank
-of its epoch. A replayed event is evaluated by the model of the current
+of its epoch. When an access completes in a read cycle in which the epoch
+changes, the testbench evaluates the event of that read first, with the
+old bank, and then applies the access with the commit completed. A
+``SPY_CTRL`` command that completes in a read cycle is likewise applied
+after that read. The testbench still stops with a request to adjust the test
+when a ``SPY_CTRL`` command completes in slot phase 3, a timing that no
+test uses. A replayed event is evaluated by the model of the current
 epoch with its captured due vector, and it must equal its capture when no
 commit has completed since the capture was armed. The ``tready`` outputs
 are checked in every cycle of every top-level test.
+
+Requirement coverage
+--------------------
+
+Every use case, corner case and reset rule of the requirements has a
+top-level test in each build where it applies. The block has one clock
+and one reset domain, so the reset rule applies to that one reset.
+
+=============================================  ================================================
+Requirement item                               Tests
+=============================================  ================================================
+Use case 1: 20,000 random events per build at  ``top:uc1``, ``top_twr:uc1`` (5 orbits of 4,000
+full rate, every decision at L, one latency    events, all links, one bin at L = 22 and 15)
+bin
+Use case 2: a commit about every 2,000         ``top:uc2``, ``top_twr:uc2`` (one commit per
+events, short windows abort and retry          orbit of 2,311 events, two aborts in windows of
+                                               60 crossings, then the retry),
+                                               ``top:uc2_resync``, ``top:commit_traffic``
+Use case 3: misaligned IDs, missing beats,     ``top:uc3``, ``top:uc3_random`` and
+late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored events equal to
+within one orbit                               the planned set), ``top:lead3_resync``
+Use case 4: replay equality and rate counters  ``top:uc4``, ``top_twr:uc4``, ``top:uc4_mon``,
+against the model                              ``top:spy_commit``
+Use case 5: accuracy on the fitted ensemble,   ``top:uc5``
+list of differing events
+Equal pT values in the sort                    ``top:directed`` (all 16 equal, equal pairs
+                                               across links, probe trees), ``top:uc1`` (one
+                                               object in ten on 4 pT values)
+Delta-phi of exactly -2,048                    ``top:directed`` (pair 0 of a crafted event,
+                                               probe trees on feature 32)
+A feature equal to its threshold               ``top:directed``, ``top_twr:directed`` (probe
+                                               trees)
+A commit request in the last cycle before a    ``top:uc2``, ``top_twr:uc2``
+window
+A leaf sum that reaches saturation             ``top:directed`` (classes 1 and 2 on the
+                                               rails, class 0 back in range),
+                                               ``top_twr:directed``
+Playback while a commit is pending             ``top:uc4``, ``top_twr:uc4``; a playback
+                                               during a copy in ``top:spy_commit``
+Reset alone, in mid-traffic                    ``top:directed``, ``top_twr:directed`` (each
+                                               sub-run resets the last in traffic, released
+                                               in each slot phase), ``top:reset_ready`` (in
+                                               mid-copy)
+An access in the first cycle after reset       every test (an ``ID`` read started in that
+                                               cycle), ``top:reset_ready``
+Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``
+=============================================  ================================================
 
 Commit, reset and register tests
 --------------------------------
@@ -131,6 +185,13 @@ Test                         What it checks                                     
                              after the restart use the old bank unerrored, and the
                              next window completes the commit
 ``top_twr:commit_resync``    the same in the tower build                                6
+``top:commit_meet``          an epoch change in a read cycle with, in that cycle, a     18
+                             ``CTRL.COMMIT`` write, a ``MODEL_DATA`` write, a refused
+                             ``MODEL_DATA`` read, a ``SPY_CTRL.ARM`` and a
+                             ``SPY_CTRL.STOP``, and a ``MODEL_DATA`` read in the next
+                             cycle. The event of that read keeps the old epoch, and
+                             at the first commit the model cause
+``top_twr:commit_meet``      the same in the tower build                                12
 ``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
                              epoch changing in each of the 4 slot phases, two copies
                              started by the in-flight rule right after a commit
