@@ -190,8 +190,9 @@ Test                         What it checks                                     
                              ``MODEL_DATA`` read, a ``SPY_CTRL.ARM`` and a
                              ``SPY_CTRL.STOP``, and a ``MODEL_DATA`` read in the next
                              cycle. The event of that read keeps the old epoch, and
-                             at the first commit the model cause
-``top_twr:commit_meet``      the same in the tower build                                12
+                             at the first commit the model cause. A ``SPY_CTRL.PLAY``
+                             in a read cycle leaves that event live
+``top_twr:commit_meet``      the same in the tower build                                16
 ``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
                              epoch changing in each of the 4 slot phases, two copies
                              started by the in-flight rule right after a commit

@@ -635,6 +635,7 @@ class nb_tests_model;
     int        entries;
     int        epoch;
     bit [31:0] bias_word;
+    longint    play_slot;
     tests.reset_block(0);
     tests.timing(orbit_slots, window_start, window_len, 0, LinkEnAll);
     env.load_sine();
@@ -741,10 +742,27 @@ class nb_tests_model;
                         env.spy_ring[entries-1].slot, env.spy_ring[entries-1].epoch));
     tests.spy_readout(0, entries, 100);
 
+    // SPY_CTRL.PLAY in a read cycle: that event is live, the next slot is dropped
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, 20);
+    play_slot = now_slot() + 8;
+    env.check(!env.window_open(play_slot) && !env.window_open(play_slot + 30),
+              "the playback runs into a quiet window");
+    tests.command_at(RegSpyCtrl, SpyPlay, play_slot, 0);
+    env.check(env.play_active && env.play_first_slot == play_slot + 2,
+              "PLAY in a read cycle was refused or misplaced");
+    while (env.play_active) env.wait_cycles(1);
+    tests.poll(RegSpyStatus, 3, 0, 100, "playback end");
+
     env.stop_run();
     env.drain();
     tests.print_summary();
     check_meetings();
+    env.check(env.board.replayed == 20, $sformatf("%0d replayed decisions", env.board.replayed));
+    env.check(env.board.kept.exists(play_slot) && env.board.kept[play_slot].playback === 1'b0 &&
+              !env.board.kept.exists(play_slot + 1) &&
+              env.board.kept.exists(play_slot + 2) && env.board.kept[play_slot+2].playback === 1'b1,
+              $sformatf("decisions around the PLAY in slot %0d", play_slot));
     env.check(meeting_cycles.size() == 6, $sformatf("%0d accesses met an epoch change",
                                                     meeting_cycles.size()));
     env.check(env.commit.dones == 8 && env.commit.aborts == 0,
