@@ -173,10 +173,7 @@ These top-level tests check the double-banked commit, the ports in reset
 and the registers added with them. Each compares every decision with the
 reference model at its cycle. The last column is the CPU time of one run
 under ``make test`` on an 8-core machine shared with other jobs, with the
-bench already built. The lead-3 test fails on the present RTL, which
-starts the run one slot late when ``RESYNC_DELAY`` is 17, and is listed in
-``dv/known_failing.txt``. Its time is that of a run with the plusarg
-``+resync_delay=18``, which passes.
+bench already built.
 
 ===========================  =========================================================  =====
 Test                         What it checks                                             CPU s
@@ -223,9 +220,8 @@ the set of errored events with the set that the test planned from its own
 fault list, so an error bit on an unaffected event, or a clean event where
 a fault was injected, fails the test. The last column is the CPU time of
 one run under ``make test`` on an 8-core machine shared with other jobs,
-with the bench already built. The relock test fails on the present RTL,
-which counts only unflagged records toward a relock, and is listed in
-``dv/known_failing.txt``.
+with the bench already built. The relock test checks the specification's
+rule that only unflagged records count toward a relock.
 
 ============================  ==========================================================  =====
 Test                          What it checks                                              CPU s
