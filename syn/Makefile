@@ -15,12 +15,20 @@ endif
 TOPS := nb_top_obj nb_top_twr
 PNR_UNITS := nb_ttc nb_lnk nb_sort nb_feat nb_tree nb_acc nb_dec nb_mdl nb_spy nb_mon nb_csr
 
-# nb_tree is laid out at 32 trees, every other unit at its full size
+# nb_tree is laid out at 32 trees, every other unit at its full size, unless
+# PARAMS is given
 pnr_params_nb_tree := NumTrees 32
 
-# builds that contain the tree engine take its abstract in their own variant
+# Hard blocks of each build. A block is a unit of its own, built from this
+# folder's config and constraints, and the builds that name it place its
+# abstract as a macro. Synthesis takes the tree engine from its flat build
+# (variant base). Layout takes each block from its block build (variant
+# block), whose power pins and routing stay below the layers that the build
+# around it uses. nb_tree and nb_feat are assembled in variant hier.
 ENGINE := nb_tree_engine
-ENGINE_BUILDS := nb_tree $(TOPS)
+$(foreach top,nb_tree $(TOPS),$(eval synth_blocks_$(top) := $(ENGINE)))
+pnr_blocks_nb_tree := $(ENGINE)
+pnr_blocks_nb_feat := nb_sort nb_feat_sine nb_feat_mht nb_feat_pair
 
 # size of the gate-level check
 GATE_TREES := 8
@@ -32,43 +40,58 @@ RESULTS = $(WORK)/results/asap7
 ORFS = cd $(WORK) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK) UNIT=$(UNIT) PARAMS='$(PARAMS)'
 
-# synthesis of a build around the engine reads the engine's abstract
-SYNTH_ORFS = $(ORFS) $(if $(filter $(UNIT),$(ENGINE_BUILDS)),HARD_ENGINE=1 FLOW_VARIANT=engine)
+SYNTH_ORFS = $(ORFS) $(if $(synth_blocks_$(UNIT)),HARD_BLOCKS='$(synth_blocks_$(UNIT))' FLOW_VARIANT=engine)
+PNR_ORFS = $(ORFS) $(if $(pnr_blocks_$(UNIT)),HARD_BLOCKS='$(pnr_blocks_$(UNIT))' BLOCK_VARIANT=block \
+  FLOW_VARIANT=hier,$(if $(filter block,$(VARIANT)),FLOW_VARIANT=block))
 
 TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
-.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine netlist gate clean
+.PHONY: synth pnr synth-unit pnr-unit pnr-check check-unit synth-engine harden netlist gate clean
 
 synth:
 	@for top in $(TOPS); do \
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$top PARAMS='NumTrees 128' || exit 1; \
 	done
 
-# the engine's timing model and outline come from its floorplan
+# synthesis takes the engine's abstract from its floorplan, or from its
+# routed result where that is up to date
 synth-engine:
 	$(MAKE) --no-print-directory synth-unit UNIT=$(ENGINE) PARAMS=
-	$(MAKE) --no-print-directory abstract-engine UNIT=$(ENGINE) PARAMS=
+	$(MAKE) --no-print-directory harden UNIT=$(ENGINE) PARAMS= VARIANT=base HARDEN_STAGE=floorplan
 
-# the abstract is rewritten only after a new floorplan, so that the builds
-# around the engine are not synthesized again for nothing
-ENGINE_RESULTS := $(RESULTS)/$(ENGINE)/base
+# A block is hardened by running its flow in VARIANT to HARDEN_STAGE and
+# writing its abstract, the outline, pins and a timing model per corner. The
+# abstract is taken from the routed result when that is newer than the
+# floorplan, and from the floorplan otherwise. It is rewritten only when its
+# source is newer or was another stage, so that the builds around the block
+# are not synthesized again for nothing.
+VARIANT ?= block
+HARDEN_STAGE ?= finish
+BLOCK_ORFS = $(ORFS) FLOW_VARIANT=$(VARIANT)
 
-abstract-engine: check-unit
-	$(ORFS) floorplan
-	@if [ ! -e $(ENGINE_RESULTS)/$(ENGINE)_WC.lib ] || \
-	    [ $(ENGINE_RESULTS)/2_floorplan.odb -nt $(ENGINE_RESULTS)/$(ENGINE)_WC.lib ]; then \
-	  $(ORFS) do-generate_abstract ABSTRACT_SOURCE=2_floorplan; \
+harden: check-unit
+	$(BLOCK_ORFS) $(HARDEN_STAGE)
+	@results=$(RESULTS)/$(UNIT)/$(VARIANT); \
+	source=2_floorplan; \
+	if [ $$results/6_final.odb -nt $$results/2_floorplan.odb ]; then source=6_final; fi; \
+	if [ ! -e $$results/$(UNIT).lef ] || [ $$results/$$source.odb -nt $$results/$(UNIT).lef ] || \
+	    ! grep -qs "load_design $$source.odb" $(WORK)/logs/asap7/$(UNIT)/$(VARIANT)/generate_abstract.log; then \
+	  echo "abstract of $(UNIT) from $$source"; \
+	  $(BLOCK_ORFS) do-generate_abstract ABSTRACT_SOURCE=$$source; \
 	fi
 
+# every unit is laid out and checked, whatever the result of the others
 pnr:
-	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) PARAMS='$(pnr_params_$(unit))' &&) true
+	@failed=""; \
+	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit UNIT=$(unit) || failed="$$failed $(unit)";) \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "UNIT must name the module to build"; exit 1; }
 	@mkdir -p $(WORK)
 
 synth-unit: check-unit
-ifneq ($(filter $(UNIT),$(ENGINE_BUILDS)),)
+ifneq ($(synth_blocks_$(UNIT)),)
 	$(MAKE) --no-print-directory synth-engine
 endif
 	$(SYNTH_ORFS) synth
@@ -77,10 +100,30 @@ endif
 netlist: check-unit
 	$(SYNTH_ORFS) synth
 
-# layout is flat, nb_tree included
+# A unit with hard blocks is laid out after them, and passes when its blocks
+# and its own top level pass the checks. The top level is timed against the
+# blocks' timing models, and the paths inside a block in the block's own run.
+# A unit without blocks is laid out flat, and VARIANT=block lays a block out
+# and checks it on its own.
+pnr-unit pnr-check: PARAMS = $(pnr_params_$(UNIT))
+pnr-unit pnr-check: VARIANT = base
+
+# PNR_STAGE and HARDEN_STAGE stop the unit and its blocks at an earlier
+# stage of the flow, without the checks.
+PNR_STAGE ?= finish
+
 pnr-unit: check-unit
-	$(ORFS) finish
-	$(ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
+	$(foreach block,$(pnr_blocks_$(UNIT)),$(MAKE) --no-print-directory harden UNIT=$(block) PARAMS= VARIANT=block &&) true
+	$(PNR_ORFS) $(PNR_STAGE)
+ifeq ($(PNR_STAGE),finish)
+	@status=0; \
+	$(foreach block,$(pnr_blocks_$(UNIT)),$(MAKE) --no-print-directory pnr-check UNIT=$(block) PARAMS= VARIANT=block || status=1;) \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	exit $$status
+endif
+
+pnr-check: check-unit
+	$(PNR_ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
 
 # gate-level check of the object build at a reduced size. It takes the
 # netlist whatever its slack, which synth-unit reports.
@@ -88,7 +131,7 @@ gate:
 	$(MAKE) --no-print-directory synth-engine
 	$(MAKE) --no-print-directory netlist UNIT=nb_top_obj PARAMS='NumTrees $(GATE_TREES)'
 	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(GATE_TREES) \
-	  $(RESULTS)/nb_top_obj_NumTrees$(GATE_TREES)/engine/1_2_yosys.v $(ENGINE_RESULTS)/1_2_yosys.v
+	  $(RESULTS)/nb_top_obj_NumTrees$(GATE_TREES)/engine/1_2_yosys.v $(RESULTS)/$(ENGINE)/base/1_2_yosys.v
 
 clean:
 	rm -rf $(WORK)

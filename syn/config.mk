@@ -32,7 +32,7 @@ export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LIBS)) $(ENGINE_BC_LIB)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out %_WC.lib,$(ADDITIONAL_LIBS)) $(BLOCK_BC_LIBS)
 
 # sram macros behind nb_ram_sp and register files behind nb_ram_2p
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
@@ -44,19 +44,37 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# the tree engine is synthesized once as its own design (UNIT=nb_tree_engine)
-# and abstracted at floorplan. Builds around it read that abstract as a
-# macro, which keeps every instance of the engine out of their yosys and
-# timing runs. The engine's source is left out of those builds, because the
-# front end gives a black box of it the engine's generate variables as
-# parameters, which the netlist reader refuses.
-ENGINE = nb_tree_engine
-ENGINE_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(ENGINE)/base
-ifeq ($(HARD_ENGINE),1)
-  VERILOG_FILES := $(filter-out %/$(ENGINE).sv,$(VERILOG_FILES))
-  export ADDITIONAL_LEFS += $(ENGINE_RESULTS)/$(ENGINE).lef
-  export ADDITIONAL_LIBS += $(ENGINE_RESULTS)/$(ENGINE)_WC.lib
-  ENGINE_BC_LIB = $(ENGINE_RESULTS)/$(ENGINE)_BC.lib
+# Hard blocks. A build names the modules that it takes as macros in
+# HARD_BLOCKS, and the variant of their builds in BLOCK_VARIANT. Each block
+# is a unit of its own (UNIT=<block>, no PARAMS) built from this
+# configuration, and its abstract (outline, pins and a timing model per
+# corner) and routed layout are read from that build. This keeps every
+# instance of a block out of the yosys and timing runs of the builds around
+# it. A block's source is left out of those builds, because the front end
+# gives a black box of it its generate variables as parameters, which the
+# netlist reader refuses.
+HARD_BLOCKS ?=
+BLOCK_VARIANT ?= base
+block_results = $(WORK_HOME)/results/$(PLATFORM)/$(1)/$(BLOCK_VARIANT)/$(2)
+VERILOG_FILES := $(filter-out $(foreach block,$(HARD_BLOCKS),%/$(block).sv),$(VERILOG_FILES))
+export ADDITIONAL_LEFS += $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block),$(block).lef))
+export ADDITIONAL_LIBS += $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block),$(block)_WC.lib))
+BLOCK_BC_LIBS = $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block),$(block)_BC.lib))
+export ADDITIONAL_GDS = $(foreach block,$(HARD_BLOCKS),$(call block_results,$(block),6_final.gds))
+
+# The platform's power grids for blocks. A block laid out for the builds
+# around it (variant block) has its power pins and ring on M5 and routes no
+# higher, so that M6 and above stay free over it. The grid of a build with
+# blocks reaches their pins from M6 and has a core ring, which needs a wider
+# margin between core and die.
+PDN_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)/openRoad/pdn
+ifeq ($(FLOW_VARIANT),block)
+  export PDN_TCL = $(PDN_DIR)/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(strip $(HARD_BLOCKS)),)
+  export PDN_TCL = $(PDN_DIR)/BLOCKS_grid_strategy.tcl
+  export CORE_MARGIN = 2
 endif
 
 # hold is repaired to a small margin, because the final parasitics move

@@ -29,59 +29,69 @@ if {$stage eq "synth"} {
   error "TIMING_STAGE must be synth or final"
 }
 
-# standard cells and their area without fill and tap cells, and macros by name
+# standard cells and their area without fill and tap cells, macros by name,
+# and the share of the core that both take
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set area 0.0
+set macro_area 0.0
 set macros [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
   if {[$master isBlock]} {
     dict incr macros [$master getName]
+    set macro_area [expr {$macro_area + $inst_area}]
   } elseif {![is_physical_only_master $master]} {
     incr cells
-    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+    set area [expr {$area + $inst_area}]
   }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+if {$core_area > 0} {
+  set utilization [format "%.1f %%" [expr {100.0 * ($area + $macro_area) / $core_area}]]
+} elseif {$stage eq "synth"} {
+  set utilization "none before floorplan"
+} else {
+  lappend failures "no core area"
+  set utilization "unknown"
 }
 
 set slack [dict create]
 foreach corner {WC BC} {
   foreach check {max min} {
-    dict set slack $corner $check [sta::worst_slack -$check -corner $corner]
+    set value [sta::worst_slack -$check -corner $corner]
+    if {abs($value) > 1e6} {
+      lappend failures "no $check path timed at $corner"
+    }
+    dict set slack $corner $check $value
   }
 }
 
-set channel [open $report w]
-puts $channel "design $::env(DESIGN_NAME) $::env(DESIGN_NICKNAME) stage $stage"
+set summary [list "design $::env(DESIGN_NAME) $::env(DESIGN_NICKNAME) stage $stage"]
 set macro_list {}
 dict for {name count} $macros {
   lappend macro_list "$count $name"
 }
-puts $channel [format "cells %d area %.1f um2 macros %s" $cells $area \
+lappend summary [format "cells %d area %.1f um2 macros %s" $cells $area \
   [expr {[llength $macro_list] > 0 ? [join $macro_list {, }] : "none"}]]
+lappend summary [format "core %.1f um2 macro area %.1f um2 utilization %s" $core_area \
+  $macro_area $utilization]
 set worst [lindex [find_timing_paths -path_delay max -corner WC -sort_by_slack] 0]
 if {$worst ne ""} {
   set path [$worst path]
-  puts $channel [format "WC worst path %s to %s, arrival %.1f ps" \
+  lappend summary [format "WC worst path %s to %s, arrival %.1f ps" \
     [get_full_name [[$path start_path] pin]] [get_full_name [$path pin]] \
     [sta::time_sta_ui [$path arrival]]]
 } else {
   lappend failures "no constrained path"
 }
 foreach corner {WC BC} {
-  puts $channel [format "%s setup %.1f ps hold %.1f ps" $corner \
+  lappend summary [format "%s setup %.1f ps hold %.1f ps" $corner \
     [dict get $slack $corner max] [dict get $slack $corner min]]
 }
-close $channel
-
-report_checks -path_delay max -corner WC -group_path_count 3 -fields {fanout} \
-  -digits 1 >> $report
-report_checks -path_delay min -corner BC -fields {fanout} -digits 1 >> $report
-
-# worst path inside the unit, away from the port budgets
-report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -fields {fanout} -digits 1 >> $report
 
 proc read_text {file} {
   set channel [open $file r]
@@ -89,6 +99,38 @@ proc read_text {file} {
   close $channel
   return $text
 }
+
+# every step log of the flow ends with its wall time and peak memory
+proc read_step_logs {directory stage} {
+  set seconds 0.0
+  set peak 0
+  set errors {}
+  set pattern [expr {$stage eq "synth" ? {1_*.log} : {[1-6]_*.log}}]
+  set logs [lsort [glob -nocomplain -directory $directory $pattern]]
+  if {[llength $logs] == 0} {
+    lappend errors "no step log in $directory"
+  }
+  foreach log $logs {
+    set lines [regexp -all -inline -line {^Elapsed time: .*$} [read_text $log]]
+    if {[llength $lines] != 1
+        || ![regexp {^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..* Peak memory: (\d+)KB\.$} \
+              [lindex $lines 0] -> hours minutes step_seconds memory]} {
+      lappend errors "no run time and peak memory in [file tail $log]"
+      continue
+    }
+    if {$hours eq ""} {
+      set hours 0
+    }
+    set seconds [expr {$seconds + 3600 * $hours + 60 * $minutes + $step_seconds}]
+    set peak [expr {max($peak, $memory)}]
+  }
+  return [list [llength $logs] $seconds $peak $errors]
+}
+
+lassign [read_step_logs $::env(LOG_DIR) $stage] steps seconds peak errors
+lappend failures {*}$errors
+lappend summary [format "run time %d s over %d steps, peak memory %.2f GB" \
+  [expr {round($seconds)}] $steps [expr {$peak / 1048576.0}]]
 
 # the flow's final report, section by section. Every section must be known,
 # the counted ones must parse line by line, and the ones the sign-off needs
@@ -222,15 +264,7 @@ if {$stage eq "final"} {
     lappend failures {*}$errors
   }
 
-  set channel [open $report a]
-  puts $channel "unrouted nets $unrouted"
-  puts $channel "router violations $violations"
-  dict for {section entries} $flow {
-    foreach entry $entries {
-      puts $channel "flow $section [join $entry { }]"
-    }
-  }
-  close $channel
+  lappend summary "unrouted nets $unrouted" "router violations $violations"
 
   if {$unrouted > 0} {
     lappend failures "$unrouted unrouted nets"
@@ -266,11 +300,32 @@ if {$stage eq "final"} {
   lappend failures "negative setup slack at WC"
 }
 
-puts [exec head -5 $report]
+set channel [open $report w]
+puts $channel [join $summary "\n"]
+close $channel
+report_checks -path_delay max -corner WC -group_path_count 3 -fields {fanout} \
+  -digits 1 >> $report
+report_checks -path_delay min -corner BC -fields {fanout} -digits 1 >> $report
+
+# worst path inside the unit, away from the port budgets
+report_checks -path_delay max -corner WC -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -fields {fanout} -digits 1 >> $report
+
+set channel [open $report a]
+if {$stage eq "final"} {
+  dict for {section entries} $flow {
+    foreach entry $entries {
+      puts $channel "flow $section [join $entry { }]"
+    }
+  }
+}
 if {[llength $failures] > 0} {
-  set channel [open $report a]
   puts $channel [join $failures "\n"]
-  close $channel
+}
+close $channel
+
+puts [join $summary "\n"]
+if {[llength $failures] > 0} {
   set shown [lrange $failures 0 9]
   if {[llength $failures] > 10} {
     lappend shown "[expr {[llength $failures] - 10}] more in [file tail $report]"
