@@ -13,7 +13,8 @@ ifeq ($(strip $(FLOW_HOME)),)
 endif
 
 TOPS := nb_top_obj nb_top_twr
-PNR_UNITS := nb_ttc nb_lnk nb_sort nb_feat nb_tree nb_acc nb_dec nb_mdl nb_spy nb_mon nb_csr
+# nb_feat comes last, because its blocks take the longest
+PNR_UNITS := nb_ttc nb_lnk nb_sort nb_tree nb_acc nb_dec nb_mdl nb_spy nb_mon nb_csr nb_feat
 
 # nb_tree is laid out at 32 trees, every other unit at its full size, unless
 # PARAMS is given

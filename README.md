@@ -73,7 +73,10 @@ the OpenROAD flow with its ASAP7 platform) must be on the machine; the
 script fails if one is missing. `make synth`, `make pnr` and `make gate`
 run outside CI. `make synth` synthesizes the tree engine once and both
 tops at 128 trees around it. `make pnr` runs the flow unit by unit from
-one configuration and one SDC, with `nb_tree` at 32 trees. `make gate`
+one configuration and one SDC. `nb_tree` at 32 trees is assembled from 8
+hardened tree engines, and `nb_feat` from its hardened sub-blocks, because
+neither fits one flat run on a 24 GB machine. Every other unit is laid out
+flat and whole. `make gate`
 runs the 8-tree netlist of the object build in Icarus (see
 `syn/results.rst`).
 
