@@ -392,6 +392,7 @@ module tb_lnk;
       "err_saturate": test_err_saturate();
       "read_misaligned": test_read_misaligned();
       "relock_flagged": test_relock_flagged();
+      "read_misaligned_flagged": test_read_misaligned_flagged();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

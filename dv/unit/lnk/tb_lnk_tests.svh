@@ -9,7 +9,8 @@ typedef enum int {
   KindIdOutside,
   KindLate,
   KindAbsent,
-  KindWrongId
+  KindWrongId,
+  KindWrongIdMissing
 } kind_e;
 
 kind_e fault[NumLinks][int];
@@ -36,11 +37,11 @@ function automatic void send(int l, int m, int lead, int shift = 0);
     KindAbsent: return;
     KindLate: e += 4;
     KindIdOutside: id = (id + 1000) % seg.orbit_len;
-    KindWrongId: id = wrong_id[l][m];
+    KindWrongId, KindWrongIdMissing: id = wrong_id[l][m];
     default: ;
   endcase
   case (kind)
-    KindMissing: begin
+    KindMissing, KindWrongIdMissing: begin
       add_beat(l, e - 3, 0, id, 0);
       add_beat(l, e - 2, 1, id, 0);
       add_beat(l, e, 3, id, 1);
@@ -503,6 +504,40 @@ task automatic test_read_misaligned();
   expect_event(restart + 3, 8'h18, 4'h8);
   expect_event(restart + 4, 0, 0);
   expect_event(replaced, 0, 0);
+  run_segment();
+endtask
+
+// a record written with a framing flag before the restart is replaced still reads as misaligned
+task automatic test_read_misaligned_flagged();
+  int restart;
+  int replaced;
+  int t2;
+  new_segment(20000, 20);
+  seg.orbit_len = 64;
+  seg.link_en = 4'b1000;
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  restart = 150;
+  seg.software_resync(mdl.c0 + 4 * restart - 21);
+  t2 = mdl.c0 + 4 * restart - 3;
+  seg.hw_resync(t2);
+  mdl.schedule(seg);
+  replaced = restart + 5;
+  check_eq("scenario: replaced restart", mdl.slot_restart[restart], 0);
+  check_eq("scenario: new restart", mdl.slot_restart[replaced], 1);
+  for (int m = restart; m <= restart + 3; m++) begin
+    fault[3][m] = KindWrongId;
+    wrong_id[3][m] = m - restart;
+  end
+  fault[3][restart+1] = KindWrongIdMissing;
+  stream(3, 3, 0, 300);
+  end_after_slot(300);
+  mdl.evaluate(seg);
+  expect_event(restart, 8'h08, 4'h8);
+  expect_event(restart + 1, 8'h09, 4'h8);
+  expect_event(restart + 2, 8'h08, 4'h8);
+  expect_event(restart + 3, 8'h18, 4'h8);
+  expect_event(restart + 4, 0, 0);
   run_segment();
 endtask
 

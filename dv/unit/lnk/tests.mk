@@ -14,3 +14,4 @@ UNIT_TESTS += unit/lnk:playback
 UNIT_TESTS += unit/lnk:err_saturate
 UNIT_TESTS += unit/lnk:read_misaligned
 UNIT_TESTS += unit/lnk:relock_flagged
+UNIT_TESTS += unit/lnk:read_misaligned_flagged
