@@ -75,6 +75,7 @@ module nb_lnk_align
   logic                                        occupied;
   flags_t                                      write_flags;
   logic                                        read_mismatch;
+  logic                                        read_counted;
 
   // crossing matches against the slots from the next read on, and the last three read
   for (genvar k = 0; k < AlignDepth; k++) begin : g_match
@@ -190,9 +191,12 @@ module nb_lnk_align
   end
 
   // read side
-  // an unflagged record whose slot was renumbered by a resync after the write reads as misaligned
-  assign read_mismatch = valid_q[slot_i] && (flags_q[slot_i] == '0)
+  // A record whose slot was renumbered by a resync after the write reads as misaligned unless it
+  // was written misaligned or late. One already flagged was counted at the write.
+  assign read_mismatch = valid_q[slot_i]
+      && !(flags_q[slot_i][FlagMisaligned] || flags_q[slot_i][FlagLate])
       && (crossing_q[slot_i] != slot_crossing_i[CurrentSlot]);
+  assign read_counted = read_i && read_mismatch && (flags_q[slot_i] == '0);
   assign entry_valid_o = valid_q[slot_i];
   assign entry_data_o = valid_q[slot_i] ? data_q[slot_i] : '0;
   assign entry_flags_o = flags_q[slot_i] | (flags_t'(read_mismatch) << FlagMisaligned);
@@ -214,7 +218,7 @@ module nb_lnk_align
     end
   end
 
-  assign count_inc_o = 2'((drop || (write && (write_flags != '0)))) + 2'(read_i && read_mismatch);
+  assign count_inc_o = 2'((drop || (write && (write_flags != '0)))) + 2'(read_counted);
   assign locked_o = locked_q;
   assign lead_o = lead_q;
 
