@@ -43,7 +43,11 @@ nb_mon      per-algorithm rate counters over a window of orbits, with a
 The wrappers ``nb_rst_sync``, ``nb_clk_gate``, ``nb_ram_sp`` and
 ``nb_ram_2p`` hold the reset synchronizer, the clock gate cell, the
 single-port SRAM macros and the register-file macros with one write and
-one read port. Everything else is written in generic SystemVerilog.
+one read port. Everything else is written in generic SystemVerilog. The
+simulation models of the two RAM wrappers give unknown read data wherever
+the macro leaves it undefined: in the cycle after a cycle without a read,
+and for a register-file read of the word written on the same edge. A user
+must therefore take read data in the cycle after its read.
 
 Event tag
 ---------

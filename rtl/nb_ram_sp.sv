@@ -1,3 +1,5 @@
+`include "nb_assert.svh"
+
 module nb_ram_sp #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 256,
@@ -46,17 +48,23 @@ module nb_ram_sp #(
   // storage has no reset, as in the macro
   logic [Width-1:0] mem_q[Depth];
 
-  // read before write. The macro leaves rd_out undefined after a cycle
-  // without ce_i, so users must take rdata_o only in the cycle after a read.
+  // Read before write. The macro drives rd_out to X after a cycle without ce_i, and so does the
+  // model, so that a user holding rdata_o past the cycle after its read fails in simulation.
   always_ff @(posedge clk_i) begin
     if (ce_i) begin
       if (we_i) begin
         mem_q[addr_i] <= wdata_i;
       end
       rdata_o <= mem_q[addr_i];
+    end else begin
+      rdata_o <= 'x;
     end
   end
 
 `endif
+
+  `NB_ASSERT_KNOWN(enable_known, ce_i, clk_i, 1'b1)
+  `NB_ASSERT(write_needs_enable, we_i |-> ce_i, clk_i, 1'b1)
+  `NB_ASSERT(address_known, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 
 endmodule
