@@ -69,24 +69,36 @@ module nb_mdl
   endfunction
 
   // commit state
-  logic pending_q, pending_d;
-  logic copying_q, copying_d;
-  logic model_valid_q, model_valid_d;
-  bank_t bank_q, bank_d;
-  epoch_t epoch_q, epoch_d;
-  logic done_q, done_d;
-  logic abort_q, abort_d;
-  logic [AbortCountWidth-1:0] abort_count_q, abort_count_d;
-  logic [HoldWidth-1:0] hold_q, hold_d;
-  logic open_q, last_open_q;
+  logic pending_q;
+  logic pending_d;
+  logic copying_q;
+  logic copying_d;
+  logic model_valid_q;
+  logic model_valid_d;
+  bank_t bank_q;
+  bank_t bank_d;
+  epoch_t epoch_q;
+  epoch_t epoch_d;
+  logic done_q;
+  logic done_d;
+  logic abort_q;
+  logic abort_d;
+  logic [AbortCountWidth-1:0] abort_count_q;
+  logic [AbortCountWidth-1:0] abort_count_d;
+  logic [HoldWidth-1:0] hold_q;
+  logic [HoldWidth-1:0] hold_d;
+  logic open_q;
+  logic last_open_q;
   logic start;
   logic window_end;
   logic abort_now;
   logic flush;
 
   // copy pipeline: shadow read, then the bus register
-  logic issue_q, issue_d;
-  row_addr_t issue_index_q, issue_index_d;
+  logic issue_q;
+  logic issue_d;
+  row_addr_t issue_index_q;
+  row_addr_t issue_index_d;
   logic issue;
   row_addr_t issue_index;
   row_addr_t issue_row;
@@ -105,6 +117,8 @@ module nb_mdl
   logic shd_read;
   logic shd_write;
   logic shd_refused;
+  logic shd_tree_row;
+  logic shd_row_exists;
   logic shd_read_q;
   logic shd_err_q;
   logic shd_tail_q;
@@ -251,11 +265,9 @@ module nb_mdl
   // shadow access
   assign shd_read = shd_req_i && !shd_write_i;
   assign shd_write = shd_req_i && shd_write_i;
-  assign shd_refused = !(tree_row(
-      shd_row_i
-  ) || tail_row(
-      shd_row_i
-  )) || (shd_write_i ? pending_q : (copying_q || start));
+  assign shd_tree_row = tree_row(shd_row_i);
+  assign shd_row_exists = shd_tree_row || tail_row(shd_row_i);
+  assign shd_refused = !shd_row_exists || (shd_write_i ? pending_q : (copying_q || start));
 
   // shadow tree rows, one macro per word
   for (genvar w = 0; w < WordsPerRow; w++) begin : gen_word
@@ -264,9 +276,8 @@ module nb_mdl
     logic we;
     sram_addr_t addr;
 
-    assign word_hit = shd_req_i && !shd_refused && tree_row(
-        shd_row_i
-    ) && (shd_word_i == WordIndexWidth'(w));
+    assign word_hit = shd_req_i && !shd_refused && shd_tree_row
+        && (shd_word_i == WordIndexWidth'(w));
     assign ce = issue || word_hit;
     assign we = !issue && word_hit && shd_write_i;
     assign addr = issue ? issue_row[SramAddrWidth-1:0] : shd_row_i[SramAddrWidth-1:0];
