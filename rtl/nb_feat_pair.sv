@@ -40,7 +40,7 @@ module nb_feat_pair
   dphi_t [NumPairs-1:0] dphi_diff_q;
   deta_t [NumPairs-1:0] deta_diff_q;
 
-  dphi_t [NumPairs-1:0] dphi_square_q;
+  dphi_t [NumPairs-1:0] dphi_held_q;
   logic [NumPairs-1:0][Deta2Width-1:0] deta2_q;
   logic [NumPairs-1:0][Dphi2Width-1:0] dphi2_q;
 
@@ -81,9 +81,9 @@ module nb_feat_pair
   // stage 2: squares
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      dphi_square_q[pair] <= dphi_diff_q[pair];
-      deta2_q[pair]       <= Deta2Width'(deta_diff_q[pair] * deta_diff_q[pair]);
-      dphi2_q[pair]       <= Dphi2Width'(dphi_diff_q[pair] * dphi_diff_q[pair]);
+      dphi_held_q[pair] <= dphi_diff_q[pair];
+      deta2_q[pair]     <= Deta2Width'(deta_diff_q[pair] * deta_diff_q[pair]);
+      dphi2_q[pair]     <= Dphi2Width'(dphi_diff_q[pair] * dphi_diff_q[pair]);
     end
   end
 
@@ -117,7 +117,7 @@ module nb_feat_pair
 
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      dphi_out_q[pair] <= dphi_square_q[pair];
+      dphi_out_q[pair] <= dphi_held_q[pair];
       dr2_out_q[pair]  <= dr2_over[pair] ? {FeatureWidth{1'b1}} : dr2_shifted[pair];
     end
   end
