@@ -1,7 +1,11 @@
+`include "nb_assert.svh"
+
 module nb_top_twr
   import nb_pkg::*;
 #(
-    parameter int unsigned NumTrees = 128
+    parameter  int unsigned NumTrees       = 128,
+    localparam int unsigned ApbProtWidth   = 3,
+    localparam int unsigned SpyStreamWidth = 64
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -20,7 +24,7 @@ module nb_top_twr
     input  logic [         ApbAddrWidth-1:0] apb_paddr_i,
     input  logic [         ApbDataWidth-1:0] apb_pwdata_i,
     input  logic [       ApbDataWidth/8-1:0] apb_pstrb_i,
-    input  logic [                      2:0] apb_pprot_i,
+    input  logic [         ApbProtWidth-1:0] apb_pprot_i,
     output logic [         ApbDataWidth-1:0] apb_prdata_o,
     output logic                             apb_pready_o,
     output logic                             apb_pslverr_o,
@@ -35,7 +39,7 @@ module nb_top_twr
     output logic [           EpochWidth-1:0] dec_epoch_o,
     output logic [NumClasses*ScoreWidth-1:0] dec_score_o,
     // spy readout
-    output logic [                     63:0] spy_tdata_o,
+    output logic [       SpyStreamWidth-1:0] spy_tdata_o,
     output logic                             spy_tlast_o,
     output logic                             spy_tvalid_o,
     input  logic                             spy_tready_i
@@ -81,5 +85,19 @@ module nb_top_twr
   assign dec_crossing_o = decision.crossing;
   assign dec_epoch_o    = decision.epoch;
   assign dec_score_o    = decision.score;
+
+  // port rules
+  `NB_ASSERT(
+      quiet_in_reset,
+      !rst_ni |-> lnk_tready_o == '0 && !apb_pready_o && !dec_valid_o && !spy_tvalid_o && !irq_o,
+      clk_i, 1'b1)
+  `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_valid_o, spy_tvalid_o,
+                                         irq_o})
+  `NB_ASSERT(decision_known, dec_valid_o |-> !$isunknown({dec_word_o, dec_accept_o, dec_error_o,
+                                                          dec_playback_o, dec_crossing_o,
+                                                          dec_epoch_o}))
+  `NB_ASSERT(score_known, dec_valid_o && !dec_error_o |-> !$isunknown(dec_score_o))
+  `NB_ASSERT(only_class0_scored,
+             dec_valid_o |-> dec_score_o[NumClasses*ScoreWidth-1:ScoreWidth] == '0)
 
 endmodule
