@@ -165,29 +165,32 @@ with the bench already built. The relock test fails on the present RTL,
 which counts only unflagged records toward a relock, and is listed in
 ``dv/known_failing.txt``.
 
-============================  ==========================================================  =====
-Test                          What it checks                                              CPU s
-============================  ==========================================================  =====
-``unit/lnk:err_saturate``     one flagged record per cycle on every link until            7
-                              ``LINK_ERRORS`` reaches 65,535 at the model's cycle; it
-                              then holds, a status clear leaves it, a reset clears it
-``unit/lnk:read_misaligned``  a second resync replaces a scheduled restart after records  0.3
-                              of the replaced numbering were written; the read flags
-                              them misaligned
-``unit/lnk:relock_flagged``   a relock in which two of the four records are flagged       0.3
-``top:uc3_random``            random faults on single links and on all links at once,     12
-                              three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
-                              four orbits at full rate; summary counts of every cause,
-                              resyncs and all-link faults, each required to be non-zero
-``top_twr:uc3_tower``         every fault kind before and after a pin resync and a        6
-                              ``CTRL.RESYNC`` in mid-event, in the tower build
-``top:spy_start``             ``SPY_START`` reset value, written values with the          0.7
-                              reserved bits set, and a readout from the programmed entry
-``top:mon_stop``              ``MON_WINDOW = 0``: the running window ends with its        10
-                              snapshot, then no snapshot, cause or ``MON_SEQ`` change,
-                              also across a restart; a new length starts at the next
-                              orbit start with the counters at zero
-============================  ==========================================================  =====
+====================================  ==========================================================  =====
+Test                                  What it checks                                              CPU s
+====================================  ==========================================================  =====
+``unit/lnk:err_saturate``             one flagged record per cycle on every link until            7
+                                      ``LINK_ERRORS`` reaches 65,535 at the model's cycle; it
+                                      then holds, a status clear leaves it, a reset clears it
+``unit/lnk:read_misaligned``          a second resync replaces a scheduled restart after records  0.3
+                                      of the replaced numbering were written; the read flags
+                                      them misaligned
+``unit/lnk:relock_flagged``           a relock in which two of the four records are flagged       0.3
+``unit/lnk:read_misaligned_flagged``  as ``read_misaligned`` on one link, where one of the        0.3
+                                      renumbered records also misses a beat; the read adds the
+                                      misaligned cause to its framing cause
+``top:uc3_random``                    random faults on single links and on all links at once,     12
+                                      three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
+                                      four orbits at full rate; summary counts of every cause,
+                                      resyncs and all-link faults, each required to be non-zero
+``top_twr:uc3_tower``                 every fault kind before and after a pin resync and a        6
+                                      ``CTRL.RESYNC`` in mid-event, in the tower build
+``top:spy_start``                     ``SPY_START`` reset value, written values with the          0.7
+                                      reserved bits set, and a readout from the programmed entry
+``top:mon_stop``                      ``MON_WINDOW = 0``: the running window ends with its        10
+                                      snapshot, then no snapshot, cause or ``MON_SEQ`` change,
+                                      also across a restart; a new length starts at the next
+                                      orbit start with the counters at zero
+====================================  ==========================================================  =====
 
 Planted test bugs
 -----------------
