@@ -161,9 +161,7 @@ the set of errored events with the set that the test planned from its own
 fault list, so an error bit on an unaffected event, or a clean event where
 a fault was injected, fails the test. The last column is the CPU time of
 one run under ``make test`` on an 8-core machine shared with other jobs,
-with the bench already built. The relock test fails on the present RTL,
-which counts only unflagged records toward a relock, and is listed in
-``dv/known_failing.txt``.
+with the bench already built.
 
 ====================================  ==========================================================  =====
 Test                                  What it checks                                              CPU s
