@@ -46,6 +46,15 @@ module nb_feat_mht
   typedef logic [GroupHtWidth-1:0] group_ht_t;
   typedef logic [GroupCountWidth-1:0] group_count_t;
 
+  function automatic logic signed [FeatureWidth-1:0] saturate_feature(mht_sum_t value);
+    if (value > mht_sum_t'(FeatureMax)) begin
+      return FeatureWidth'(FeatureMax);
+    end else if (value < mht_sum_t'(FeatureMin)) begin
+      return FeatureWidth'(FeatureMin);
+    end
+    return value[FeatureWidth-1:0];
+  endfunction
+
   // quadrant in phi[11:10], table index in phi[9:2]
   localparam int unsigned QuadrantLsb = PhiWidth - 2;
   localparam int unsigned IndexLsb = QuadrantLsb - SineIndexWidth;
@@ -207,20 +216,8 @@ module nb_feat_mht
   assign count_o = count_total;
   assign ht_o = ht_total > ht_sum_t'({PtWidth{1'b1}}) ? {PtWidth{1'b1}} : ht_total[PtWidth-1:0];
 
-  always_comb begin
-    mht_x_o = mht_x_total[FeatureWidth-1:0];
-    if (mht_x_total > mht_sum_t'(FeatureMax)) begin
-      mht_x_o = FeatureWidth'(FeatureMax);
-    end else if (mht_x_total < mht_sum_t'(FeatureMin)) begin
-      mht_x_o = FeatureWidth'(FeatureMin);
-    end
-    mht_y_o = mht_y_total[FeatureWidth-1:0];
-    if (mht_y_total > mht_sum_t'(FeatureMax)) begin
-      mht_y_o = FeatureWidth'(FeatureMax);
-    end else if (mht_y_total < mht_sum_t'(FeatureMin)) begin
-      mht_y_o = FeatureWidth'(FeatureMin);
-    end
-  end
+  assign mht_x_o = saturate_feature(mht_x_total);
+  assign mht_y_o = saturate_feature(mht_y_total);
 
   // assertions
   // the engine reads one group per cycle, so a new event needs the slot to itself
