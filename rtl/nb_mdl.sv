@@ -116,6 +116,8 @@ module nb_mdl
   row_words_t [TailRows-1:0] tail_q;
   logic shd_read;
   logic shd_write;
+  logic [WordsPerRow-1:0] shd_macro_write;
+  logic shd_tail_write;
   logic shd_refused;
   logic shd_tree_row;
   logic shd_row_exists;
@@ -280,6 +282,7 @@ module nb_mdl
         && (shd_word_i == WordIndexWidth'(w));
     assign ce = issue || word_hit;
     assign we = !issue && word_hit && shd_write_i;
+    assign shd_macro_write[w] = we;
     assign addr = issue ? issue_row[SramAddrWidth-1:0] : shd_row_i[SramAddrWidth-1:0];
 
     nb_ram_sp #(
@@ -295,9 +298,11 @@ module nb_mdl
     );
   end
 
+  assign shd_tail_write = shd_write && !shd_refused && tail_row(shd_row_i);
+
   // shadow tail rows are model data, written before any commit that uses them
   always_ff @(posedge clk_i) begin
-    if (shd_write && !shd_refused && tail_row(shd_row_i)) begin
+    if (shd_tail_write) begin
       tail_q[tail_index(shd_row_i)][shd_word_i] <= shd_wdata_i;
     end
   end
@@ -366,11 +371,11 @@ module nb_mdl
   end
 `endif
 
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
   `NB_ASSERT_NEVER(AccessDuringCopy, issue && shd_req_i && !shd_refused)
   `NB_ASSERT_NEVER(ReqDuringRead, shd_req_i && shd_read_q)
   `NB_ASSERT(CopyingIsPending, copying_q |-> pending_q)
+  `NB_ASSERT_NEVER(ShadowWriteWhilePending,
+                   pending_q && (shd_tail_write || (shd_macro_write != '0)))
   `NB_ASSERT(
       StartInWindow,
       start |-> enable_i && window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
@@ -400,6 +405,5 @@ module nb_mdl
   `NB_COVER(CoverAbort, abort_q)
   `NB_COVER(CoverAbortCopying, abort_q && $past(copying_q))
   `NB_COVER(CoverDone, done_q)
-  // verilator lint_on SYNCASYNCNET
 
 endmodule
