@@ -4,10 +4,7 @@ module nb_dec
   import nb_pkg::*;
 (
     input  logic                                              clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                              rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // scores
     input  logic                                              score_valid_i,
     input  score_vec_t                                        score_i,

@@ -6,10 +6,7 @@ module nb_dec_delay
     parameter int unsigned Width = 127
 ) (
     input  logic                     clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                     rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // record of this cycle
     input  logic                     valid_i,
     input  logic [        Width-1:0] data_i,

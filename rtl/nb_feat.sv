@@ -6,10 +6,7 @@ module nb_feat
     parameter build_e Build = BuildObject
 ) (
     input  logic                              clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                              rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                              evt_valid_i,
     // the object build ignores the reserved bits 63:48 of every object
     // verilator lint_off UNUSEDSIGNAL

@@ -4,10 +4,7 @@ module nb_feat_mht
   import nb_pkg::*;
 (
     input  logic                                          clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                          rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                          valid_i,
     input  logic        [  NumObjects-1:0][  PtWidth-1:0] pt_i,
     input  logic        [  NumObjects-1:0][ PhiWidth-1:0] phi_i,

@@ -6,10 +6,7 @@ module nb_feat_pair
     parameter int unsigned PairRanks = 4
 ) (
     input  logic                                       clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                       rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                       valid_i,
     input  logic [Dr2ShiftWidth-1:0]                   shift_i,
     input  logic [    PairRanks-1:0][    EtaWidth-1:0] eta_i,

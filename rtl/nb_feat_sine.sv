@@ -4,10 +4,7 @@ module nb_feat_sine
   import nb_pkg::*;
 (
     input  logic                                     clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                     rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                     write_i,
     input  logic [SineIndexWidth-1:0]                write_index_i,
     input  logic [     SineWidth-1:0]                write_data_i,

@@ -9,10 +9,7 @@ module nb_lnk
     localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth
 ) (
     input  logic                                                 clk_i,
-    // the ready checks read the reset level, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                                 rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // links
     input  logic         [     NumLinks-1:0][     LinkWidth-1:0] tdata_i,
     input  logic         [     NumLinks-1:0][     UserWidth-1:0] tuser_i,

@@ -9,9 +9,7 @@ module nb_lnk_align
     localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth
 ) (
     input  logic                           clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                           rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                           active_i,
     // record from the framing checker
     input  logic                           rec_valid_i,

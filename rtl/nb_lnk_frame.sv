@@ -6,9 +6,7 @@ module nb_lnk_frame
     parameter int unsigned LinkWidth = ObjLinkWidth
 ) (
     input  logic                                         clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                                         rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                         active_i,
     input  logic      [    LinkWidth-1:0]                tdata_i,
     input  logic      [    UserWidth-1:0]                tuser_i,

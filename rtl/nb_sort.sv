@@ -4,10 +4,7 @@ module nb_sort
   import nb_pkg::*;
 (
     input  logic        clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic        rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic        in_valid_i,
     input  object_set_t objects_i,
     output logic        out_valid_o,

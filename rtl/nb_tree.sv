@@ -7,10 +7,7 @@ module nb_tree
     localparam int unsigned NumEngines = NumTrees / SlotCycles
 ) (
     input  logic                          clk_i,
-    // disable iff samples the reset, which verilator takes for a synchronous use
-    // verilator lint_off SYNCASYNCNET
     input  logic                          rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                          fv_valid_i,
     input  feature_vec_t                  fv_i,
     input  tag_t                          fv_tag_i,
