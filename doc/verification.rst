@@ -98,6 +98,16 @@ Bench                  What it checks
                        a restart in mid-copy, the unmapped feature registers
 =====================  ===============================================================
 
+The tests whose names end in ``_xinit`` run from a random initial value
+of every flop and memory word (``+verilator+rand+reset+2`` with a fixed
+seed): one test of ``unit/sort``, one of ``unit/feat`` and two each of
+``unit/lnk`` and ``unit/mdl``. The ``unit/lnk`` and ``unit/mdl`` benches
+check the outputs in reset from the first clock, so they drop the reset at
+time 0 with a falling edge. A reset that is low from time 0 has no edge and
+would leave the asynchronous-reset flops at their random values until that
+clock. The other tests, the top-level tests included, start from the
+simulator's zero state.
+
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must

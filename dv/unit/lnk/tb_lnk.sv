@@ -10,7 +10,7 @@ module tb_lnk;
 
   // clock and dut signals
   logic                                                    clk = 1'b0;
-  logic                                                    rst_n = 1'b0;
+  logic                                                    rst_n = 1'b1;
   logic                                                    enable = 1'b0;
   logic                                                    ttc_resync = 1'b0;
   logic                                                    sw_resync = 1'b0;
@@ -60,6 +60,10 @@ module tb_lnk;
   link_mask_t                                              pb_link_err = '0;
 
   always #5 clk = !clk;
+
+  // a falling edge at time 0 applies the asynchronous reset before the first clock, from any
+  // initial state
+  initial rst_n = 1'b0;
 
   nb_ttc #(
       .SlotsBehind(SlotsBehind)
@@ -376,12 +380,12 @@ module tb_lnk;
     $display("test %s", test_name);
     reset_block(3);
     case (test_name)
-      "faults": test_faults();
+      "faults", "faults_xinit": test_faults();
       "disabled": test_disabled();
       "orbit3561": test_orbit3561();
       "resync_early": test_resync_early();
       "lead3_min_delay": test_lead3_min_delay();
-      "resync_ambiguous": test_resync_ambiguous();
+      "resync_ambiguous", "resync_ambiguous_xinit": test_resync_ambiguous();
       "wrong_id": test_wrong_id();
       "all_faulty": test_all_faulty();
       "single_link": test_single_link();

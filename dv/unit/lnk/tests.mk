@@ -15,3 +15,5 @@ UNIT_TESTS += unit/lnk:err_saturate
 UNIT_TESTS += unit/lnk:read_misaligned
 UNIT_TESTS += unit/lnk:relock_flagged
 UNIT_TESTS += unit/lnk:read_misaligned_flagged
+UNIT_TESTS += unit/lnk:faults_xinit:+verilator+rand+reset+2,+verilator+seed+3
+UNIT_TESTS += unit/lnk:resync_ambiguous_xinit:+verilator+rand+reset+2,+verilator+seed+17

@@ -13,7 +13,11 @@ module tb_mdl
   localparam int unsigned WatchdogCycles = 400000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a falling edge at time 0 applies the asynchronous reset before the first clock, from any
+  // initial state
+  initial rst_n = 1'b0;
 
   logic shd_req = 1'b0;
   logic shd_write = 1'b0;
@@ -841,14 +845,14 @@ module tb_mdl
     tick(2);
     case (name)
       "last_cycle": test_last_cycle();
-      "abort_retry": test_abort_retry();
+      "abort_retry", "abort_retry_xinit": test_abort_retry();
       "exact_window": test_exact_window();
       "short_window": test_short_window();
       "last_start": test_last_start();
       "close_on_last_row": test_close_on_last_row();
       "back_to_back": test_back_to_back();
       "disable_copy": test_disable_copy();
-      "restart_copy": test_restart_copy();
+      "restart_copy", "restart_copy_xinit": test_restart_copy();
       "refusals": test_refusals();
       "cycle_count": test_cycle_count();
       "bus_rows": test_bus_rows();

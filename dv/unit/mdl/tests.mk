@@ -14,3 +14,5 @@ UNIT_TESTS += unit/mdl:epoch_wrap
 UNIT_TESTS += unit/mdl:reset_copy
 UNIT_TESTS += unit/mdl:holdoff
 UNIT_TESTS += unit/mdl:abort_saturate
+UNIT_TESTS += unit/mdl:abort_retry_xinit:+verilator+rand+reset+2,+verilator+seed+9
+UNIT_TESTS += unit/mdl:restart_copy_xinit:+verilator+rand+reset+2,+verilator+seed+21
