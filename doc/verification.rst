@@ -106,7 +106,10 @@ check the outputs in reset from the first clock, so they drop the reset at
 time 0 with a falling edge. A reset that is low from time 0 has no edge and
 would leave the asynchronous-reset flops at their random values until that
 clock. The other tests, the top-level tests included, start from the
-simulator's zero state.
+simulator's zero state. A top-level test from a random state fails in the
+first clock of reset, because the output of the reset synchronizer can
+start low, so no falling edge reaches the flops behind it before that
+clock and the port checks in reset see their random values.
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
