@@ -99,6 +99,19 @@ Bench                  What it checks
                        unmapped feature registers
 =====================  ===============================================================
 
+The tests whose names end in ``_xinit`` run from a random initial value
+of every flop and memory word (``+verilator+rand+reset+2`` with a fixed
+seed): one test of ``unit/sort``, one of ``unit/feat`` and two each of
+``unit/lnk`` and ``unit/mdl``. The ``unit/lnk`` and ``unit/mdl`` benches
+check the outputs in reset from the first clock, so they drop the reset at
+time 0 with a falling edge. A reset that is low from time 0 has no edge and
+would leave the asynchronous-reset flops at their random values until that
+clock. The other tests, the top-level tests included, start from the
+simulator's zero state. A top-level test from a random state fails in the
+first clock of reset, because the output of the reset synchronizer can
+start low, so no falling edge reaches the flops behind it before that
+clock and the port checks in reset see their random values.
+
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
 any decision that is missing, extra or late. The latency histogram must
@@ -220,32 +233,34 @@ the set of errored events with the set that the test planned from its own
 fault list, so an error bit on an unaffected event, or a clean event where
 a fault was injected, fails the test. The last column is the CPU time of
 one run under ``make test`` on an 8-core machine shared with other jobs,
-with the bench already built. The relock test checks the specification's
-rule that only unflagged records count toward a relock.
+with the bench already built.
 
-============================  ==========================================================  =====
-Test                          What it checks                                              CPU s
-============================  ==========================================================  =====
-``unit/lnk:err_saturate``     one flagged record per cycle on every link until            7
-                              ``LINK_ERRORS`` reaches 65,535 at the model's cycle; it
-                              then holds, a status clear leaves it, a reset clears it
-``unit/lnk:read_misaligned``  a second resync replaces a scheduled restart after records  0.3
-                              of the replaced numbering were written; the read flags
-                              them misaligned
-``unit/lnk:relock_flagged``   a relock in which two of the four records are flagged       0.3
-``top:uc3_random``            random faults on single links and on all links at once,     12
-                              three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
-                              four orbits at full rate; summary counts of every cause,
-                              resyncs and all-link faults, each required to be non-zero
-``top_twr:uc3_tower``         every fault kind before and after a pin resync and a        6
-                              ``CTRL.RESYNC`` in mid-event, in the tower build
-``top:spy_start``             ``SPY_START`` reset value, written values with the          0.7
-                              reserved bits set, and a readout from the programmed entry
-``top:mon_stop``              ``MON_WINDOW = 0``: the running window ends with its        10
-                              snapshot, then no snapshot, cause or ``MON_SEQ`` change,
-                              also across a restart; a new length starts at the next
-                              orbit start with the counters at zero
-============================  ==========================================================  =====
+====================================  ==========================================================  =====
+Test                                  What it checks                                              CPU s
+====================================  ==========================================================  =====
+``unit/lnk:err_saturate``             one flagged record per cycle on every link until            7
+                                      ``LINK_ERRORS`` reaches 65,535 at the model's cycle; it
+                                      then holds, a status clear leaves it, a reset clears it
+``unit/lnk:read_misaligned``          a second resync replaces a scheduled restart after records  0.3
+                                      of the replaced numbering were written; the read flags
+                                      them misaligned
+``unit/lnk:relock_flagged``           a relock in which two of the four records are flagged       0.3
+``unit/lnk:read_misaligned_flagged``  as ``read_misaligned`` on one link, where one of the        0.3
+                                      renumbered records also misses a beat; the read adds the
+                                      misaligned cause to its framing cause
+``top:uc3_random``                    random faults on single links and on all links at once,     12
+                                      three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
+                                      four orbits at full rate; summary counts of every cause,
+                                      resyncs and all-link faults, each required to be non-zero
+``top_twr:uc3_tower``                 every fault kind before and after a pin resync and a        6
+                                      ``CTRL.RESYNC`` in mid-event, in the tower build
+``top:spy_start``                     ``SPY_START`` reset value, written values with the          0.7
+                                      reserved bits set, and a readout from the programmed entry
+``top:mon_stop``                      ``MON_WINDOW = 0``: the running window ends with its        10
+                                      snapshot, then no snapshot, cause or ``MON_SEQ`` change,
+                                      also across a restart; a new length starts at the next
+                                      orbit start with the counters at zero
+====================================  ==========================================================  =====
 
 Planted test bugs
 -----------------

@@ -4,10 +4,7 @@ module nb_feat_mht
   import nb_pkg::*;
 (
     input  logic                                          clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                          rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                          valid_i,
     input  logic        [  NumObjects-1:0][  PtWidth-1:0] pt_i,
     input  logic        [  NumObjects-1:0][ PhiWidth-1:0] phi_i,
@@ -45,6 +42,15 @@ module nb_feat_mht
   typedef logic signed [GroupMhtWidth-1:0] group_mht_t;
   typedef logic [GroupHtWidth-1:0] group_ht_t;
   typedef logic [GroupCountWidth-1:0] group_count_t;
+
+  function automatic logic signed [FeatureWidth-1:0] saturate_feature(mht_sum_t value);
+    if (value > mht_sum_t'(FeatureMax)) begin
+      return FeatureWidth'(FeatureMax);
+    end else if (value < mht_sum_t'(FeatureMin)) begin
+      return FeatureWidth'(FeatureMin);
+    end
+    return value[FeatureWidth-1:0];
+  endfunction
 
   // quadrant in phi[11:10], table index in phi[9:2]
   localparam int unsigned QuadrantLsb = PhiWidth - 2;
@@ -207,20 +213,8 @@ module nb_feat_mht
   assign count_o = count_total;
   assign ht_o = ht_total > ht_sum_t'({PtWidth{1'b1}}) ? {PtWidth{1'b1}} : ht_total[PtWidth-1:0];
 
-  always_comb begin
-    mht_x_o = mht_x_total[FeatureWidth-1:0];
-    if (mht_x_total > mht_sum_t'(FeatureMax)) begin
-      mht_x_o = FeatureWidth'(FeatureMax);
-    end else if (mht_x_total < mht_sum_t'(FeatureMin)) begin
-      mht_x_o = FeatureWidth'(FeatureMin);
-    end
-    mht_y_o = mht_y_total[FeatureWidth-1:0];
-    if (mht_y_total > mht_sum_t'(FeatureMax)) begin
-      mht_y_o = FeatureWidth'(FeatureMax);
-    end else if (mht_y_total < mht_sum_t'(FeatureMin)) begin
-      mht_y_o = FeatureWidth'(FeatureMin);
-    end
-  end
+  assign mht_x_o = saturate_feature(mht_x_total);
+  assign mht_y_o = saturate_feature(mht_y_total);
 
   // assertions
   // the engine reads one group per cycle, so a new event needs the slot to itself

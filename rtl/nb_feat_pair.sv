@@ -6,10 +6,7 @@ module nb_feat_pair
     parameter int unsigned PairRanks = 4
 ) (
     input  logic                                       clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                                       rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                       valid_i,
     input  logic [Dr2ShiftWidth-1:0]                   shift_i,
     input  logic [    PairRanks-1:0][    EtaWidth-1:0] eta_i,
@@ -40,7 +37,7 @@ module nb_feat_pair
   dphi_t [NumPairs-1:0] dphi_diff_q;
   deta_t [NumPairs-1:0] deta_diff_q;
 
-  dphi_t [NumPairs-1:0] dphi_square_q;
+  dphi_t [NumPairs-1:0] dphi_held_q;
   logic [NumPairs-1:0][Deta2Width-1:0] deta2_q;
   logic [NumPairs-1:0][Dphi2Width-1:0] dphi2_q;
 
@@ -81,9 +78,9 @@ module nb_feat_pair
   // stage 2: squares
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      dphi_square_q[pair] <= dphi_diff_q[pair];
-      deta2_q[pair]       <= Deta2Width'(deta_diff_q[pair] * deta_diff_q[pair]);
-      dphi2_q[pair]       <= Dphi2Width'(dphi_diff_q[pair] * dphi_diff_q[pair]);
+      dphi_held_q[pair] <= dphi_diff_q[pair];
+      deta2_q[pair]     <= Deta2Width'(deta_diff_q[pair] * deta_diff_q[pair]);
+      dphi2_q[pair]     <= Dphi2Width'(dphi_diff_q[pair] * dphi_diff_q[pair]);
     end
   end
 
@@ -117,7 +114,7 @@ module nb_feat_pair
 
   always_ff @(posedge clk_i) begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      dphi_out_q[pair] <= dphi_square_q[pair];
+      dphi_out_q[pair] <= dphi_held_q[pair];
       dr2_out_q[pair]  <= dr2_over[pair] ? {FeatureWidth{1'b1}} : dr2_shifted[pair];
     end
   end
