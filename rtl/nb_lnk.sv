@@ -54,14 +54,7 @@ module nb_lnk
 
   localparam int unsigned CurrentSlot = SlotsBehind;
   localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth;
-  localparam int unsigned FlagFraming = 0;
-  localparam int unsigned FlagMissing = 1;
-  localparam int unsigned FlagMisaligned = 2;
-  localparam int unsigned FlagLate = 3;
-  localparam int unsigned FlagResync = 4;
   localparam logic [LinkCountWidth:0] CountMax = {1'b0, {LinkCountWidth{1'b1}}};
-
-  typedef logic [LinkStickyBits-1:0] flags_t;
 
   // the model state in force in the cycle before the read
   typedef struct packed {
@@ -70,42 +63,42 @@ module nb_lnk
     logic   valid;
   } stamp_t;
 
-  logic                                           tready_q;
-  stamp_t                                         stamp_q;
-  logic       [LeadWidth-1:0]                     slot_q;
-  logic                                           read;
-  logic                                           deliver_any;
-  logic                                           event_now;
-  logic                                           live_now;
-  logic                                           replay_now;
+  logic                                            tready_q;
+  stamp_t                                          stamp_q;
+  logic        [LeadWidth-1:0]                     slot_q;
+  logic                                            read;
+  logic                                            deliver_any;
+  logic                                            event_now;
+  logic                                            live_now;
+  logic                                            replay_now;
 
-  logic       [ NumLinks-1:0]                     link_active;
-  logic       [ NumLinks-1:0]                     entry_valid;
-  logic       [ NumLinks-1:0][   RecordWidth-1:0] entry_data;
-  flags_t     [ NumLinks-1:0]                     entry_flags;
-  flags_t     [ NumLinks-1:0]                     status_set;
-  logic       [ NumLinks-1:0][               1:0] count_inc;
-  logic       [ NumLinks-1:0]                     locked;
-  logic       [ NumLinks-1:0][     LeadWidth-1:0] lead;
-  phase_t     [ NumLinks-1:0]                     beat3_phase;
+  logic        [ NumLinks-1:0]                     link_active;
+  logic        [ NumLinks-1:0]                     entry_valid;
+  logic        [ NumLinks-1:0][   RecordWidth-1:0] entry_data;
+  link_flags_t [ NumLinks-1:0]                     entry_flags;
+  link_flags_t [ NumLinks-1:0]                     status_set;
+  logic        [ NumLinks-1:0][               1:0] count_inc;
+  logic        [ NumLinks-1:0]                     locked;
+  logic        [ NumLinks-1:0][     LeadWidth-1:0] lead;
+  phase_t      [ NumLinks-1:0]                     beat3_phase;
 
-  flags_t     [ NumLinks-1:0]                     sticky_q;
-  flags_t     [ NumLinks-1:0]                     sticky_d;
-  logic       [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
-  logic       [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
-  logic                                           link_error_q;
-  logic                                           newly_set;
+  link_flags_t [ NumLinks-1:0]                     sticky_q;
+  link_flags_t [ NumLinks-1:0]                     sticky_d;
+  logic        [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
+  logic        [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
+  logic                                            link_error_q;
+  logic                                            newly_set;
 
-  payload_t                                       payload_d;
-  payload_t                                       payload_q;
-  tag_t                                           tag_d;
-  tag_t                                           tag_q;
-  logic                                           evt_valid_q;
-  logic                                           event_error_q;
-  link_mask_t                                     link_err;
-  err_cause_t                                     cause;
-  link_mask_t                                     event_link_err;
-  err_cause_t                                     event_cause;
+  payload_t                                        payload_d;
+  payload_t                                        payload_q;
+  tag_t                                            tag_d;
+  tag_t                                            tag_q;
+  logic                                            evt_valid_q;
+  logic                                            event_error_q;
+  link_mask_t                                      link_err;
+  err_cause_t                                      cause;
+  link_mask_t                                      event_link_err;
+  err_cause_t                                      event_cause;
 
   // no backpressure, ready from one cycle after reset ends
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -35,45 +35,39 @@ module nb_lnk_align
 );
 
   localparam int unsigned CurrentSlot = SlotsBehind;
-  localparam int unsigned FlagFraming = 0;
-  localparam int unsigned FlagMissing = 1;
-  localparam int unsigned FlagMisaligned = 2;
-  localparam int unsigned FlagLate = 3;
-  localparam int unsigned FlagResync = 4;
   localparam int unsigned CountWidth = $clog2(LockCount);
 
   typedef logic [LeadWidth-1:0] lead_t;
-  typedef logic [LinkStickyBits-1:0] flags_t;
 
   // entries
-  logic      [AlignDepth-1:0]                  valid_q;
-  crossing_t [AlignDepth-1:0]                  crossing_q;
-  flags_t    [AlignDepth-1:0]                  flags_q;
-  logic      [AlignDepth-1:0][RecordWidth-1:0] data_q;
+  logic        [AlignDepth-1:0]                  valid_q;
+  crossing_t   [AlignDepth-1:0]                  crossing_q;
+  link_flags_t [AlignDepth-1:0]                  flags_q;
+  logic        [AlignDepth-1:0][RecordWidth-1:0] data_q;
 
   // lock
-  logic                                        locked_q;
-  lead_t                                       lead_q;
-  lead_t                                       candidate_lead_q;
-  logic      [CountWidth-1:0]                  candidate_count_q;
+  logic                                          locked_q;
+  lead_t                                         lead_q;
+  lead_t                                         candidate_lead_q;
+  logic        [CountWidth-1:0]                  candidate_count_q;
 
-  logic      [AlignDepth-1:0]                  match;
-  logic                                        match_late;
-  logic                                        match_unique;
-  lead_t                                       match_lead;
-  logic                                        clean;
-  logic                                        record_in;
-  logic                                        candidate;
-  logic                                        relock;
-  logic                                        write;
-  logic                                        drop;
-  lead_t                                       write_lead;
-  lead_t                                       target;
-  logic      [AlignDepth-1:0]                  write_select;
-  logic                                        occupied;
-  flags_t                                      write_flags;
-  logic                                        read_mismatch;
-  logic                                        read_counted;
+  logic        [AlignDepth-1:0]                  match;
+  logic                                          match_late;
+  logic                                          match_unique;
+  lead_t                                         match_lead;
+  logic                                          clean;
+  logic                                          record_in;
+  logic                                          candidate;
+  logic                                          relock;
+  logic                                          write;
+  logic                                          drop;
+  lead_t                                         write_lead;
+  lead_t                                         target;
+  logic        [AlignDepth-1:0]                  write_select;
+  logic                                          occupied;
+  link_flags_t                                   write_flags;
+  logic                                          read_mismatch;
+  logic                                          read_counted;
 
   // crossing matches against the slots from the next read on, and the last three read
   for (genvar k = 0; k < AlignDepth; k++) begin : g_match
@@ -197,7 +191,7 @@ module nb_lnk_align
   assign read_counted = read_i && read_mismatch && (flags_q[slot_i] == '0);
   assign entry_valid_o = valid_q[slot_i];
   assign entry_data_o = valid_q[slot_i] ? data_q[slot_i] : '0;
-  assign entry_flags_o = flags_q[slot_i] | (flags_t'(read_mismatch) << FlagMisaligned);
+  assign entry_flags_o = flags_q[slot_i] | (link_flags_t'(read_mismatch) << FlagMisaligned);
 
   // status
   always_comb begin

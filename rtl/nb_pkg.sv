@@ -42,6 +42,15 @@ package nb_pkg;
 
   // per-link status, sticky bits in 4:0
   localparam int unsigned LinkStickyBits = 5;
+
+  // link flag bits, in LINK_STATUS order
+  localparam int unsigned FlagFraming = 0;
+  localparam int unsigned FlagMissing = 1;
+  localparam int unsigned FlagMisaligned = 2;
+  localparam int unsigned FlagLate = 3;
+  localparam int unsigned FlagResync = 4;
+
+  typedef logic [LinkStickyBits-1:0] link_flags_t;
   localparam int unsigned LinkCountWidth = 16;
 
   typedef struct packed {
