@@ -2,23 +2,42 @@
 # build each bench once, run every test, print a closing count
 # with NB_COVERAGE=1 the benches are built with line, branch and cover point coverage and every
 # passing test leaves its data file in <bench>/data
+# with NB_STOP_AFTER_FAIL=1 the tests start in the order given, and none starts after a test has
+# failed other than by a time-out
 set -u
 mkdir -p "$1"
 out=$(cd "$1" && pwd)
 shift
+if [ $# -eq 0 ]; then
+  echo "no tests given"
+  exit 1
+fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-1200}
 known="$root/dv/known_failing.txt"
 coverage=${NB_COVERAGE:-0}
+stop_after_fail=${NB_STOP_AFTER_FAIL:-0}
 mkdir -p "$out"
 
-benches=$(for spec in "$@"; do echo "${spec%%:*}"; done | sort -u)
+# compiler cache of the verilated c++
+objcache=0
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+  export CCACHE_BASEDIR=$root
+  # verilator includes its precompiled header with -include, which ccache hashes only with
+  # pch_defines and time_macros allowed
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  objcache=1
+else
+  echo "ccache not found, every bench compiles in full"
+fi
 
 build_bench() {
   local bench=$1
   local dir="$out/${bench//\//_}"
+  local start=$SECONDS
   mkdir -p "$dir"
   # a failed build must not leave an older binary to be run
   rm -f "$dir/obj/sim"
@@ -28,7 +47,7 @@ build_bench() {
       return
     fi
     if "$root/dv/$bench/build.sh" "$dir/obj" >"$dir/build.log" 2>&1; then
-      echo "built $bench"
+      echo "built $bench ($((SECONDS - start)) s)"
     else
       echo "BUILD FAILED $bench (see $dir/build.log)"
       tail -20 "$dir/build.log"
@@ -40,19 +59,20 @@ build_bench() {
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   local cover_flags=()
   [ "$coverage" = 1 ] && cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  local cache_flags=()
+  [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-      --timescale 1ns/1ps -O2 -j 2 "${cover_flags[@]}" \
+      --timescale 1ns/1ps -O2 -j 2 "${cover_flags[@]}" "${cache_flags[@]}" \
       -I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench" \
       -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
       -f "$root/dv/$bench/bench.f" >"$dir/build.log" 2>&1; then
-    echo "built $bench"
+    echo "built $bench ($((SECONDS - start)) s)"
   else
     echo "BUILD FAILED $bench (see $dir/build.log)"
     tail -20 "$dir/build.log"
   fi
+  return 0
 }
-export -f build_bench
-export out root coverage
 
 run_one() {
   local spec=$1
@@ -63,12 +83,18 @@ run_one() {
   [ "$rest" != "$test" ] && args=${rest#*:}
   local dir="$out/${bench//\//_}"
   local log="$dir/$test.log"
+  local start=$SECONDS
   if [ "$coverage" = 1 ] && [ -x "$root/dv/$bench/build.sh" ]; then
     echo "SKIP $spec (not instrumented)"
     return
   fi
+  if [ "$stop_after_fail" = 1 ] && [ -f "$out/stopped" ]; then
+    echo "SKIP $spec (not started after a failure)"
+    return
+  fi
   if [ ! -x "$dir/obj/sim" ]; then
     echo "FAIL $spec (no binary)"
+    touch "$out/stopped"
     return
   fi
   local data="$dir/data/$test.dat"
@@ -85,19 +111,53 @@ run_one() {
     if [ "$coverage" = 1 ] && [ ! -s "$data" ]; then
       echo "FAIL $spec (no coverage data)"
     else
-      echo "PASS $spec"
+      echo "PASS $spec ($((SECONDS - start)) s)"
     fi
   else
     rm -f "$data"
     echo "FAIL $spec (rc=$rc, see $log)"
+    [ $rc -ne 124 ] && touch "$out/stopped"
   fi
+  return 0
 }
-export -f run_one
-export timeout_s
+export -f build_bench run_one
+export out root coverage timeout_s stop_after_fail objcache
 
-printf '%s\n' $benches | xargs -P "$jobs" -I{} bash -c 'build_bench {}'
-results=$(printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}')
-echo "$results" | sort
+# one schedule for builds and tests, in the order given, so that every test starts as soon as
+# its own bench is built and no core waits for the slowest build
+specs=("$@")
+benches=()
+for spec in "${specs[@]}"; do
+  bench=${spec%%:*}
+  [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
+done
+
+state="$out/.schedule"
+rm -rf "$state" "$out/stopped"
+mkdir -p "$state"
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  printf ' run%d' "${!specs[@]}"
+  echo
+  for b in "${!benches[@]}"; do
+    printf 'build%d:\n\t@build_bench %q >%q\n' "$b" "${benches[b]}" "$state/build$b"
+    for s in "${!specs[@]}"; do
+      [ "${specs[s]%%:*}" = "${benches[b]}" ] \
+        && printf 'run%d: build%d\n\t@run_one %q >%q\n' "$s" "$b" "${specs[s]}" "$state/run$s"
+    done
+  done
+} >"$state/schedule.mk"
+MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+
+for b in "${!benches[@]}"; do
+  cat "$state/build$b" 2>/dev/null || echo "BUILD FAILED ${benches[b]} (no result)"
+done
+results=$(for s in "${!specs[@]}"; do
+  cat "$state/run$s" 2>/dev/null || echo "FAIL ${specs[s]} (no result)"
+done)
+echo "$results" | LC_ALL=C sort
 
 pass=0
 fail=0

@@ -6,4 +6,5 @@ include $(sort $(wildcard $(ROOT)/dv/unit/*/tests.mk))
 -include $(ROOT)/dv/top/tests.mk
 -include $(ROOT)/dv/top_twr/tests.mk
 
-TESTS = $(UNIT_TESTS) $(TOP_TESTS)
+# the top-level benches run longest, so they start first
+TESTS = $(TOP_TESTS) $(UNIT_TESTS)
