@@ -6,10 +6,11 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
 equivalent="$root/dv/mutants/equivalent.tsv"
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 [ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
 
 run_row() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
@@ -34,8 +35,13 @@ run_row() {
   fi
   # a listed known failure would kill every mutant, so it is left out
   specs=$(printf '%s\n' $specs | grep -vxF -f <(sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/known_failing.txt"; echo "-") || true)
+  # one test at a time in sorted order, stopping at the first kill, which is then the first
+  # failing test in sorted order as in a run of every test. The copy builds in the same layout as
+  # make test, so the compiler cache serves every unchanged file of the bench.
+  specs=$(printf '%s\n' $specs | LC_ALL=C sort)
   # shellcheck disable=SC2086
-  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=2 "$copy/dv/run_tests.sh" "$copy/build" $specs >"$log" 2>&1
+  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=1 NB_STOP_AFTER_FAIL=1 \
+    "$copy/dv/run_tests.sh" "$copy/build/test" $specs >"$log" 2>&1
   if grep -q "^BUILD FAILED" "$log"; then
     echo "ERROR $id does not build"
   elif grep "^FAIL " "$log" | grep -qv "rc=124"; then
@@ -44,12 +50,18 @@ run_row() {
     echo "ERROR $id wall-clock time-out, no kill"
   elif grep -q "^PASS " "$log"; then
     echo "SURVIVED $id ($file:$line) against every test of $test"
+    # the equivalence proof of a listed survivor runs here, beside the other rows
+    if [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id"; then
+      local rc=0
+      "$root/dv/mutants/prove_equivalent.sh" "$id" "$out/equivalence" >"$copy/prove.log" 2>&1 || rc=$?
+      echo "$rc" >"$copy/prove.rc"
+    fi
   else
     echo "ERROR $id no result"
   fi
 }
 export -f run_row
-export out root
+export out root equivalent
 
 results=$(grep -v '^#' "$table" | tail -n +2 | \
   while IFS=$'\t' read -r id unit file line kind test old new; do
@@ -65,7 +77,7 @@ while read -r status id _; do
   if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
     echo "waived survivor $id: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waived")"
   elif [ -f "$equivalent" ] && cut -f1 "$equivalent" | grep -qx "$id" \
-      && "$root/dv/mutants/prove_equivalent.sh" "$id" "$out/equivalence"; then
+      && cat "$out/m$id/prove.log" && [ "$(cat "$out/m$id/prove.rc" 2>/dev/null)" = 0 ]; then
     echo "survivor $id proved equivalent: $(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$equivalent")"
   else
     survived=$((survived + 1))
