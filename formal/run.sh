@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# runs every proof and then the concurrent forms in simulation, prints one line each and a
+# runs every proof and, beside them, the concurrent forms in simulation, prints one line each and a
 # closing count, fails unless all pass
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-600}
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -57,7 +57,17 @@ run_proof() {
 export -f run_proof
 export root out limit
 
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/sva.status
+
+# concurrent forms of the same properties, in simulation, beside the proofs
+sva_start=$(date +%s)
+(
+  status=PASS
+  "$root/formal/sva.sh" "$out/sva" >"$out/sva.log" 2>&1 || status=FAIL
+  echo "$status $(($(date +%s) - sva_start))" >"$out/sva.status"
+) &
+sva_pid=$!
+
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_proof "$@"' _
 
 pass=0
@@ -77,12 +87,9 @@ for proof in "${proofs[@]}"; do
   fail=$((fail + 1))
 done
 
-# concurrent forms of the same properties, in simulation
-start=$(date +%s)
-sva=PASS
-"$root/formal/sva.sh" "$out/sva" >"$out/sva.log" 2>&1 || sva=FAIL
-printf '%-9s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" \
-  $(($(date +%s) - start))
+wait "$sva_pid"
+read -r sva seconds 2>/dev/null <"$out/sva.status" || { sva=FAIL; seconds=$(($(date +%s) - sva_start)); }
+printf '%-9s %-22s %-16s %-24s %4ss\n' "$sva" "sva" "verilator" "$(tail -1 "$out/sva.log")" "$seconds"
 if [ "$sva" = PASS ]; then
   pass=$((pass + 1))
 else

@@ -3,11 +3,20 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal/sva}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${SVA_TIMEOUT:-1200}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
+
+# compiler cache of the verilated c++, as in make test
+objcache=0
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  objcache=1
+fi
 
 # bench folder and the tests run with the checkers bound in
 runs=(
@@ -33,14 +42,17 @@ build_bench() {
   local dir="$out/${bench//\//_}"
   mkdir -p "$dir"
   rm -f "$dir/obj/sim"
+  local cache_flags=()
+  [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   # the same c optimization as make test, so the benches build in the same time
   local copt=${TEST_COPT:--O0}
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-      -O2 -j 2 -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
+      -O2 -j 2 "${cache_flags[@]}" -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
       -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench (see $dir/build.log)"
   fi
+  return 0
 }
 
 run_test() {
@@ -60,11 +72,37 @@ run_test() {
   fi
 }
 export -f build_bench run_test
-export root out limit
+export root out limit objcache
 
-printf '%s\n' "${runs[@]}" | awk '{print $1}' | sort -u | xargs -P "$jobs" -I{} bash -c 'build_bench {}'
-results=$(printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_test "$@"' _)
-echo "$results" | sort
+# each test starts as soon as its own bench is built
+state="$out/.schedule"
+rm -rf "$state"
+mkdir -p "$state"
+mapfile -t benches < <(printf '%s\n' "${runs[@]}" | awk '{print $1}' | awk '!seen[$0]++')
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  for r in "${!runs[@]}"; do printf ' run%d' "$r"; done
+  echo
+  for b in "${!benches[@]}"; do
+    printf 'build%d:\n\t@build_bench %q >%q\n' "$b" "${benches[b]}" "$state/build$b"
+  done
+  for r in "${!runs[@]}"; do
+    read -r bench test <<<"${runs[r]}"
+    for b in "${!benches[@]}"; do
+      [ "${benches[b]}" = "$bench" ] \
+        && printf 'run%d: build%d\n\t@run_test %q %q >%q\n' "$r" "$b" "$bench" "$test" "$state/run$r"
+    done
+  done
+} >"$state/schedule.mk"
+MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+
+cat "$state"/build* 2>/dev/null
+results=$(for r in "${!runs[@]}"; do
+  cat "$state/run$r" 2>/dev/null || echo "FAIL ${runs[r]/ /:} (no result)"
+done)
+echo "$results" | LC_ALL=C sort
 
 pass=$(grep -c '^PASS ' <<<"$results" || true)
 fail=$((${#runs[@]} - pass))
