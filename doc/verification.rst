@@ -197,11 +197,16 @@ RTL lines, each applied to a copy of the repository and never to the
 product, with the tests of its unit bench run against it. The table holds
 the old and new text of each line and the bench whose tests must catch
 the fault. ``make mutants`` runs every row (``MUTANT_JOBS`` rows at a
-time) and fails on a survivor that is not waived in
+time, all cores by default) and fails on a survivor that is not waived in
 ``dv/mutants/waived.tsv`` or proved equivalent, on a row that does not
 build, on a row whose line is gone and on a wall-clock time-out. A test
 failure counts as a kill, and so does the cycle watchdog of a bench. A
 test listed in ``dv/known_failing.txt`` is not run against the rows.
+The tests of a row run one at a time in sorted order and stop at the
+first kill, so the test named as the killer is the first failing one in
+sorted order, the same as in a run of every test. A time-out is not a
+kill and does not stop the row. A survivor runs every test, and the
+equivalence proof of a listed survivor runs beside the other rows.
 
 Lines are drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
 source, in turn from each unit, from control or datapath logic,
@@ -298,6 +303,28 @@ Row   Unit   Kind      File                    Outcome
 The run reported 45 rows, 41 killed, 4 survivors (one waived, three
 proved equivalent) and no errors, in 39 minutes with two rows at a time
 on an 8-core machine shared with other jobs.
+
+Test runner
+-----------
+
+``dv/run_tests.sh`` takes a list of tests, each written as
+``bench:test[:plusargs]``, and runs ``JOBS`` jobs at a time (all cores by
+default). Each bench is built once by Verilator with assertions on, with
+its C++ at ``-O0`` unless the bench folder holds a ``copt`` file
+(``unit/dec`` asks for ``-O2``). Builds and tests share one schedule, in
+the order of the list: a test starts as soon as its own bench is built,
+and ``make test`` lists the top-level tests first because they run
+longest. A test passes when the simulation exits with status 0 and its
+log holds ``TEST PASSED`` and none of ``%Error``, ``Assertion failed`` or
+``TEST FAILED``. A test that runs past ``TEST_TIMEOUT`` seconds (1200 by
+default) fails.
+
+Where ccache is installed, the C++ compiler runs through it, with the
+cache in ``ccache`` under the build folder. A bench then recompiles only
+the files that Verilator generated differently from an earlier build in
+the same layout, so the runtime library, the reference model and the
+testbench code are compiled once, and a planted test bug recompiles the
+files of its own module. Without ccache the builds are only slower.
 
 Proofs and coverage
 -------------------

@@ -9,11 +9,12 @@ harnesses carry their own immediate checks. The one exception is the
 delay proof of the register-file wrapper's simulation model, described
 below.
 
-``make formal`` runs ``formal/run.sh``. It runs every proof, two at a time
-(``FORMAL_JOBS``), each with a limit of 600 s (``FORMAL_TIMEOUT``), and
-then runs the concurrent forms of the properties in Verilator through
-``formal/sva.sh``. It prints one line per proof and one for the
-simulation runs, and fails unless all of them pass. A proof that fails,
+``make formal`` runs ``formal/run.sh``. It runs every proof,
+``FORMAL_JOBS`` at a time (all cores by default), each with a limit of
+600 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of the
+properties in Verilator through ``formal/sva.sh``, which builds and runs
+``FORMAL_JOBS`` at a time as well. It prints one line per proof and one
+for the simulation runs, and fails unless all of them pass. A proof that fails,
 times out or ends undecided counts as a failure, and so does a reach task
 that does not find its trace.
 
