@@ -18,11 +18,15 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
+.PHONY: all ci ci-targets lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
 all: lint elab test
 
 # the test command of the README
-ci: lint elab test formal mutants coverage
+CI_TARGETS := lint elab test formal mutants coverage
+ci: $(CI_TARGETS)
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"
