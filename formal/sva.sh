@@ -44,9 +44,9 @@ build_bench() {
   rm -f "$dir/obj/sim"
   local cache_flags=()
   [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
-  # the same c optimization as make test, so the benches build in the same time
+  # every bench at -O0 whatever its copt file asks, because these tests are short and an
+  # optimized testbench compiles for minutes
   local copt=${TEST_COPT:--O0}
-  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       -O2 -j 2 "${cache_flags[@]}" -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
       -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
