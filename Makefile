@@ -46,8 +46,9 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_FLAGS) -f $(ROOT)/rtl/nb_$*.f --top-module $(TOP_$*)
 	$(SLANG) -q -I$(ROOT)/rtl -f $(ROOT)/rtl/nb_$*.f --top $(TOP_$*)
 
-# elaboration checks
-elab: $(addprefix elab-,$(BUILDS))
+# elaboration checks, both builds at once
+elab:
+	$(MAKE) -j 2 --output-sync=target --no-print-directory $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
