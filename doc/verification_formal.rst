@@ -195,8 +195,8 @@ decode assertion checks that each row of each bank enables the record
 half of its own tree, the bank assertion checks that the record takes the
 row, and the tree unit bench compares every leaf with the reference model.
 
-``formal/sva.sh`` builds four benches with the assertions bound in and
-runs these tests:
+``formal/sva.sh`` builds four benches with the assertions bound in, each
+with its C++ at ``-O0``, and runs these tests:
 
 ==============  ==========================================================
 Bench           Tests
