@@ -57,14 +57,20 @@ build_bench() {
   # testbench coroutines compile slowly when optimized, so benches build at -O0 unless they ask
   local copt=${TEST_COPT:--O0}
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
+  # include paths relative to the repository, because verilator writes the path of every file
+  # it finds through them into the c++, and a copy of the repository must generate the same c++.
+  # The coverage build keeps absolute paths, which its exclusion patterns are matched against.
+  local include_dirs=(-Irtl -Idv/common -Idv/"$bench")
   local cover_flags=()
-  [ "$coverage" = 1 ] && cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  if [ "$coverage" = 1 ]; then
+    include_dirs=(-I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench")
+    cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  fi
   local cache_flags=()
   [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
       --timescale 1ns/1ps -O2 -j 2 "${cover_flags[@]}" "${cache_flags[@]}" \
-      -I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench" \
-      -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
+      "${include_dirs[@]}" -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
       -f "$root/dv/$bench/bench.f" >"$dir/build.log" 2>&1; then
     echo "built $bench ($((SECONDS - start)) s)"
   else
