@@ -36,8 +36,8 @@ run_row() {
   # a listed known failure would kill every mutant, so it is left out
   specs=$(printf '%s\n' $specs | grep -vxF -f <(sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/known_failing.txt"; echo "-") || true)
   # one test at a time in sorted order, stopping at the first kill, which is then the first
-  # failing test in sorted order as in a run of every test. The copy builds in the same layout as
-  # make test, so the compiler cache serves every unchanged file of the bench.
+  # failing test in sorted order as in a run of every test. The copy builds in the layout of
+  # make test in the default build folder, so the compiler cache serves its unchanged files.
   specs=$(printf '%s\n' $specs | LC_ALL=C sort)
   # shellcheck disable=SC2086
   TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=1 NB_STOP_AFTER_FAIL=1 \
