@@ -310,14 +310,16 @@ Test runner
 ``dv/run_tests.sh`` takes a list of tests, each written as
 ``bench:test[:plusargs]``, and runs ``JOBS`` jobs at a time (all cores by
 default). Each bench is built once by Verilator with assertions on, with
-its C++ at ``-O0`` unless the bench folder holds a ``copt`` file
-(``unit/dec`` asks for ``-O2``). Builds and tests share one schedule, in
-the order of the list: a test starts as soon as its own bench is built,
-and ``make test`` lists the top-level tests first because they run
-longest. A test passes when the simulation exits with status 0 and its
-log holds ``TEST PASSED`` and none of ``%Error``, ``Assertion failed`` or
-``TEST FAILED``. A test that runs past ``TEST_TIMEOUT`` seconds (1200 by
-default) fails.
+its C++ at ``-O0`` unless the bench folder holds a ``copt`` file.
+``unit/dec`` asks for ``-O1`` because its prescale test runs 16.8 million
+events, and ``-O2`` would compile its testbench for minutes longer while
+running that test only slightly faster. Builds and tests share one
+schedule, in the order of the list: a test starts as soon as its own
+bench is built, and ``make test`` lists the top-level tests first because
+they run longest. A test passes when the simulation exits with status 0
+and its log holds ``TEST PASSED`` and none of ``%Error``, ``Assertion
+failed`` or ``TEST FAILED``. A test that runs past ``TEST_TIMEOUT``
+seconds (1200 by default) fails.
 
 Where ccache is installed, the C++ compiler runs through it, with the
 cache in ``ccache`` under the build folder. A bench then recompiles only
