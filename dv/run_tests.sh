@@ -59,13 +59,15 @@ build_bench() {
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   # include paths relative to the repository, because verilator writes the path of every file
   # it finds through them into the c++, and a copy of the repository must generate the same c++.
-  # The coverage build keeps absolute paths, which its exclusion patterns are matched against.
-  local include_dirs=(-Irtl -Idv/common -Idv/"$bench")
-  local cover_flags=()
-  if [ "$coverage" = 1 ]; then
-    include_dirs=(-I"$root/rtl" -I"$root/dv/common" -I"$root/dv/$bench")
-    cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+  # Absolute paths stay for the coverage build, whose exclusion patterns are matched against
+  # them, and for a bench that finds its test inputs from the path in `__FILE__.
+  local include_root=""
+  if [ "$coverage" = 1 ] || grep -qs '`__FILE__' "$root/dv/$bench"/*.sv*; then
+    include_root="$root/"
   fi
+  local include_dirs=(-I"${include_root}rtl" -I"${include_root}dv/common" -I"${include_root}dv/$bench")
+  local cover_flags=()
+  [ "$coverage" = 1 ] && cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
   local cache_flags=()
   [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
   if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
