@@ -5,6 +5,8 @@ ROOT := $(abspath .)
 BUILD_DIR ?= $(ROOT)/build
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
+# compiler cache of the verilated c++, shared by every target under one build folder
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -16,11 +18,15 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
+.PHONY: all ci ci-targets lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
 all: lint elab test
 
 # the test command of the README
-ci: lint elab test formal mutants coverage
+CI_TARGETS := lint elab test formal mutants coverage
+ci: $(CI_TARGETS)
+
+ci-targets:
+	@echo $(CI_TARGETS)
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"
@@ -40,8 +46,9 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_FLAGS) -f $(ROOT)/rtl/nb_$*.f --top-module $(TOP_$*)
 	$(SLANG) -q -I$(ROOT)/rtl -f $(ROOT)/rtl/nb_$*.f --top $(TOP_$*)
 
-# elaboration checks
-elab: $(addprefix elab-,$(BUILDS))
+# elaboration checks, both builds at once
+elab:
+	$(MAKE) -j 2 --output-sync=target --no-print-directory $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
