@@ -18,15 +18,19 @@ TOP_twr := nb_top_twr
 
 VLT_FLAGS := -Wall --timescale 1ns/1ps -I$(ROOT)/rtl $(ROOT)/rtl/lint.vlt
 
-.PHONY: all ci ci-targets lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
+.PHONY: all ci lint elab test test-unit test-top formal mutants coverage synth pnr gate clean help
 all: lint elab test
 
 # the test command of the README
 CI_TARGETS := lint elab test formal mutants coverage
-ci: $(CI_TARGETS)
 
-ci-targets:
-	@echo $(CI_TARGETS)
+# one target at a time, each timed
+ci:
+	@for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  echo "ci: make $$target took $$(( $$(date +%s) - start )) s"; \
+	done
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"

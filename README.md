@@ -67,8 +67,8 @@ The test command is `make ci`. It runs, in order:
 | `make mutants` | the planted test bugs against the tests of their units |
 | `make coverage` | line, branch and cover point coverage of the RTL over every test, from `verilator_coverage`'s own summary |
 
-`.ci/run` installs the Debian packages it uses and runs the targets of
-`make ci` in their order, printing the time of each. The
+`.ci/run` installs the Debian packages it uses and calls `make ci`, which
+runs the targets one at a time and prints the time of each. The
 tools of the image (Verilator 5.052, slang, Yosys, SymbiYosys, Verible and
 the OpenROAD flow with its ASAP7 platform) must be on the machine; the
 script fails if one is missing. `make synth`, `make pnr` and `make gate`
