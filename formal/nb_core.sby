@@ -23,14 +23,14 @@ epoch: abc pdr
 reach: abc bmc3
 
 [script]
-latency_obj: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-order_obj: read_slang -D SYNTHESIS -D FV_CORE_ORDER -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-epoch_obj: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-latency_twr: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-order_twr: read_slang -D SYNTHESIS -D FV_CORE_ORDER -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-epoch_twr: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-reach_obj: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
-reach_twr: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_check.sv nb_core_fv.sv
+latency_obj: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+order_obj: read_slang -D SYNTHESIS -D FV_CORE_ORDER -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+epoch_obj: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+latency_twr: read_slang -D SYNTHESIS -D FV_CORE_LATENCY -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+order_twr: read_slang -D SYNTHESIS -D FV_CORE_ORDER -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+epoch_twr: read_slang -D SYNTHESIS -D FV_CORE_EPOCH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+reach_obj: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildObject -G NumTrees=4 --top nb_core_fv -f rtl/nb_obj.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
+reach_twr: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
 hierarchy -top nb_core_fv
 cutpoint -blackbox
 cutpoint w:u_core.evt_payload w:u_core.fv w:u_core.leaf w:u_core.leaf_class w:u_core.score
@@ -40,5 +40,6 @@ prep -flatten -top nb_core_fv
 [files]
 rtl ../rtl
 nb_cells_fv.sv
+nb_core_flight.sv
 nb_core_check.sv
 nb_core_fv.sv

@@ -33,50 +33,32 @@ module nb_core_check
   localparam int unsigned LeafStage = FvStage + LatFsel + LatTree;
   localparam int unsigned ScoreStage = LeafStage + LatFold + LatAcc;
 
-  // reads in flight, and the crossing of the read cycle and the model state of the cycle
-  // before it, which is what an event carries
-  logic      [Flight-1:0] read_q;
-  crossing_t [Flight-1:0] crossing_q;
-  logic      [  Flight:0] valid_q;
-  bank_t     [  Flight:0] bank_q;
-  epoch_t    [  Flight:0] epoch_q;
+  logic      [  Flight-1:0] read_q;
+  crossing_t [  Flight-1:0] crossing_q;
+  logic      [    Flight:0] valid_q;
+  bank_t     [    Flight:0] bank_q;
+  epoch_t    [    Flight:0] epoch_q;
+  logic      [NumBanks-1:0] bank_busy;
+  logic      [NumBanks-1:0] model_busy;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-    end else begin
-      read_q <= {read_q[Flight-2:0], evt_read};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    crossing_q <= {crossing_q[Flight-2:0], crossing};
-    valid_q    <= {valid_q[Flight-1:0], model_valid};
-    bank_q     <= {bank_q[Flight-1:0], bank};
-    epoch_q    <= {epoch_q[Flight-1:0], epoch};
-  end
-
-  // banks of the reads in flight, from the read cycle to the cycle of the decision, and of
-  // those read with a valid model
-  logic [NumBanks-1:0] bank_busy;
-  logic [NumBanks-1:0] model_busy;
-
-  always_comb begin
-    bank_busy  = '0;
-    model_busy = '0;
-    if (evt_read) begin
-      bank_busy[bank_q[0]]  = 1'b1;
-      model_busy[bank_q[0]] = valid_q[0];
-    end
-    for (int unsigned k = 0; k < Flight; k++) begin
-      if (read_q[k]) begin
-        bank_busy[bank_q[k+1]] = 1'b1;
-        if (valid_q[k+1]) begin
-          model_busy[bank_q[k+1]] = 1'b1;
-        end
-      end
-    end
-  end
+  nb_core_flight #(
+      .Flight(Flight)
+  ) u_flight (
+      .clk_i,
+      .rst_ni       (rst_n),
+      .evt_read_i   (evt_read),
+      .crossing_i   (crossing),
+      .bank_i       (bank),
+      .epoch_i      (epoch),
+      .model_valid_i(model_valid),
+      .read_o       (read_q),
+      .crossing_o   (crossing_q),
+      .valid_o      (valid_q),
+      .bank_o       (bank_q),
+      .epoch_o      (epoch_q),
+      .bank_busy_o  (bank_busy),
+      .model_busy_o (model_busy)
+  );
 
   // a row copied beside a model-valid event in flight, and a read of epoch 2 while an event of
   // epoch 1 is still in flight
