@@ -44,32 +44,24 @@ module nb_core_sva
   epoch_t    [    Flight:0] epoch_q;
   logic      [NumBanks-1:0] bank_busy;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-    end else begin
-      read_q <= {read_q[Flight-2:0], evt_read};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    crossing_q <= {crossing_q[Flight-2:0], crossing};
-    valid_q    <= {valid_q[Flight-1:0], model_valid};
-    bank_q     <= {bank_q[Flight-1:0], bank};
-    epoch_q    <= {epoch_q[Flight-1:0], epoch};
-  end
-
-  always_comb begin
-    bank_busy = '0;
-    if (evt_read) begin
-      bank_busy[bank_q[0]] = 1'b1;
-    end
-    for (int unsigned k = 0; k < Flight; k++) begin
-      if (read_q[k]) begin
-        bank_busy[bank_q[k+1]] = 1'b1;
-      end
-    end
-  end
+  nb_core_flight #(
+      .Flight(Flight)
+  ) u_flight (
+      .clk_i,
+      .rst_ni       (rst_n),
+      .evt_read_i   (evt_read),
+      .crossing_i   (crossing),
+      .bank_i       (bank),
+      .epoch_i      (epoch),
+      .model_valid_i(model_valid),
+      .read_o       (read_q),
+      .crossing_o   (crossing_q),
+      .valid_o      (valid_q),
+      .bank_o       (bank_q),
+      .epoch_o      (epoch_q),
+      .bank_busy_o  (bank_busy),
+      .model_busy_o ()
+  );
 
   `NB_ASSERT(ReadToDecisionLatency, early.valid == read_q[Flight-1], clk_i, rst_n)
   `NB_ASSERT(ReadToDecisionCrossing, early.valid |-> early.crossing == crossing_q[Flight-1], clk_i,
@@ -354,6 +346,273 @@ module nb_dec_delay_sva
 
 endmodule
 
+// leaves against a serial walk of the record of the slice's bank and tree, bound into nb_tree
+module nb_tree_select_sva
+  import nb_pkg::*;
+#(
+    parameter int unsigned NumTrees = 8
+) (
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input feature_vec_t                           fv_i,
+    input model_wr_t                              model_wr_i,
+    input logic                                   leaf_valid_o,
+    input phase_t                                 leaf_phase_o,
+    input leaf_t        [NumTrees/SlotCycles-1:0] leaf_o,
+    input class_t       [NumTrees/SlotCycles-1:0] leaf_class_o,
+    input tag_t                                   leaf_tag_o
+);
+
+  localparam int unsigned NumEngines = NumTrees / SlotCycles;
+  localparam int unsigned Depth = LatFsel + LatTree;
+  localparam int unsigned History = Depth + SlotCycles - 1;
+
+  // rows as the banks hold them, which is two edges after the bus, and one cycle older
+  logic                                      bus_valid_q;
+  model_wr_t                                 bus_q;
+  row_data_t    [NumBanks-1:0][NumTrees-1:0] low_q;
+  row_data_t    [NumBanks-1:0][NumTrees-1:0] high_q;
+  logic         [NumBanks-1:0][NumTrees-1:0] low_written_q;
+  logic         [NumBanks-1:0][NumTrees-1:0] high_written_q;
+  tree_record_t [NumBanks-1:0][NumTrees-1:0] record_q;
+  logic         [NumBanks-1:0][NumTrees-1:0] record_valid_q;
+  feature_vec_t [ History-1:0]               fv_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_valid_q    <= 1'b0;
+      low_written_q  <= '0;
+      high_written_q <= '0;
+      record_valid_q <= '0;
+    end else begin
+      bus_valid_q <= model_wr_i.valid;
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int t = 0; t < NumTrees; t++) begin
+          if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t))) begin
+            low_written_q[b][t] <= 1'b1;
+          end
+          if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t + 1))) begin
+            high_written_q[b][t] <= 1'b1;
+          end
+        end
+      end
+      record_valid_q <= low_written_q & high_written_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bus_q <= model_wr_i;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int t = 0; t < NumTrees; t++) begin
+        if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t))) begin
+          low_q[b][t] <= bus_q.data;
+        end
+        if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t + 1))) begin
+          high_q[b][t] <= bus_q.data;
+        end
+        record_q[b][t] <= tree_from_rows(low_q[b][t], high_q[b][t]);
+      end
+    end
+    fv_q <= {fv_q[History-2:0], fv_i};
+  end
+
+  // features of the event that a leaf of phase p belongs to
+  feature_vec_t features;
+
+  assign features = fv_q[Depth+leaf_phase_o-1];
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    int unsigned  tree;
+    tree_record_t record;
+    logic         known;
+
+    assign tree   = leaf_phase_o * NumEngines + e;
+    assign record = record_q[leaf_tag_o.bank][tree];
+    assign known  = record_valid_q[leaf_tag_o.bank][tree];
+
+    `NB_ASSERT(LeafFromWalk,
+               leaf_valid_o && known |-> leaf_o[e] == nb_formal_pkg::tree_walk(record, features))
+    `NB_ASSERT(ClassFromRecord, leaf_valid_o && known |-> leaf_class_o[e] == record.class_tag)
+  end
+
+endmodule
+
+// scores against the exact sum with the bias of the event's bank, bound into nb_acc
+module nb_acc_select_sva
+  import nb_pkg::*;
+#(
+    parameter build_e Build = BuildObject,
+    parameter int unsigned NumTrees = 128
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 leaf_valid_i,
+    input phase_t                               leaf_phase_i,
+    input leaf_t      [NumTrees/SlotCycles-1:0] leaf_i,
+    input class_t     [NumTrees/SlotCycles-1:0] leaf_class_i,
+    input tag_t                                 leaf_tag_i,
+    input model_wr_t                            model_wr_i,
+    input logic                                 score_valid_o,
+    input score_vec_t                           score_o
+);
+
+  localparam int unsigned NumEngines = NumTrees / SlotCycles;
+  localparam int unsigned NumScored = (Build == BuildTower) ? 1 : NumClasses;
+
+  // biases as written, taken at the edge at which the banks take them
+  score_t [NumBanks-1:0][NumClasses-1:0] bias_q;
+  logic   [NumBanks-1:0]                 bias_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bias_written_q <= '0;
+    end else if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowBias))) begin
+      bias_written_q[model_wr_i.bank] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowBias))) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        bias_q[model_wr_i.bank][c] <= score_t'(model_wr_i.data[ScoreWidth*c+:ScoreWidth]);
+      end
+    end
+  end
+
+  // leaves of each class summed exactly, and the bias added a cycle later as the unit does
+  int signed contribution  [NumClasses];
+  logic      in_valid_q;
+  logic      in_first_q;
+  logic      in_last_q;
+  bank_t     in_bank_q;
+  int signed in_sum_q      [NumClasses];
+  int signed total_q       [NumClasses];
+  logic      total_known_q;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      contribution[c] = 0;
+      for (int e = 0; e < NumEngines; e++) begin
+        if ((c < NumScored) && ((Build == BuildTower) || (leaf_class_i[e] == class_t'(c)))) begin
+          contribution[c] = contribution[c] + int'(leaf_i[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= leaf_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_first_q <= leaf_phase_i == '0;
+    in_last_q  <= leaf_phase_i == phase_t'(SlotCycles - 1);
+    in_bank_q  <= leaf_tag_i.bank;
+    in_sum_q   <= contribution;
+    if (in_valid_q) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        total_q[c] <= (in_first_q ? int'(bias_q[in_bank_q][c]) : total_q[c]) + in_sum_q[c];
+      end
+      if (in_first_q) begin
+        total_known_q <= bias_written_q[in_bank_q];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_class
+    if (c < NumScored) begin : g_scored
+      `NB_ASSERT(
+          ScoreSaturatedOnce,
+          score_valid_o && total_known_q |-> score_o[c] == nb_formal_pkg::saturate(total_q[c]))
+    end else begin : g_unscored
+      `NB_ASSERT(ScoreUnused, score_valid_o |-> score_o[c] == '0)
+    end
+  end
+
+endmodule
+
+// raw tests with the cuts of the event's bank, and the output register, bound into nb_dec
+module nb_dec_select_sva
+  import nb_pkg::*;
+(
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               score_valid_i,
+    input score_vec_t                         score_i,
+    input tag_t                               score_tag_i,
+    input model_wr_t                          model_wr_i,
+    input decision_t                          early_d,
+    input logic                               delay_valid,
+    input logic       [$bits(decision_t)-2:0] delay_record,
+    input decision_t                          early_o,
+    input algo_vec_t                          raw_o,
+    input decision_t                          dec_o
+);
+
+  localparam int unsigned NumCutRows = NumAlgos / CutsPerRow;
+
+  cut_def_t  [NumBanks-1:0][NumAlgos-1:0] cut_q;
+  algo_vec_t [NumBanks-1:0]               cut_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_written_q <= '0;
+    end else begin
+      for (int r = 0; r < NumCutRows; r++) begin
+        if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowCutBase + r))) begin
+          cut_written_q[model_wr_i.bank][CutsPerRow*r+:CutsPerRow] <= '1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < NumCutRows; r++) begin
+      if (model_wr_i.valid && (model_wr_i.row == row_addr_t'(RowCutBase + r))) begin
+        for (int s = 0; s < CutsPerRow; s++) begin
+          cut_q[model_wr_i.bank][CutsPerRow*r+s] <=
+              cut_def_t'(model_wr_i.data[CutSlotWidth*s+:CutSlotWidth]);
+        end
+      end
+    end
+  end
+
+  // expected raw vector and the algorithms it is known for, two cycles ahead of the early record
+  algo_vec_t expected;
+  algo_vec_t [LatDec-1:0] expected_q;
+  algo_vec_t [LatDec-1:0] known_q;
+
+  always_comb begin
+    for (int a = 0; a < NumAlgos; a++) begin
+      expected[a] = nb_formal_pkg::cut_pass(cut_q[score_tag_i.bank][a], score_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else begin
+      known_q <= {known_q[LatDec-2:0], score_valid_i ? cut_written_q[score_tag_i.bank] : '0};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    expected_q <= {expected_q[LatDec-2:0], expected};
+  end
+
+  `NB_ASSERT(RawFromBank,
+             early_o.valid |-> ((raw_o ^ expected_q[LatDec-1]) & known_q[LatDec-1]) == '0)
+  `NB_ASSERT(EarlyRegister, early_o.valid == $past(early_d.valid)
+             && (!early_o.valid || (early_o == $past(early_d))))
+  `NB_ASSERT(OutputRegister, dec_o.valid == $past(delay_valid) && (!dec_o.valid || (dec_o[$bits
+             (decision_t)-2:0] == $past(delay_record))))
+
+endmodule
+
 bind nb_core nb_core_sva #(
     .Build(Build)
 ) u_core_sva (
@@ -502,6 +761,51 @@ bind nb_dec_delay nb_dec_delay_sva #(
     .distance_i,
     .valid_o,
     .data_o
+);
+
+bind nb_tree nb_tree_select_sva #(
+    .NumTrees(NumTrees)
+) u_select_sva (
+    .clk_i,
+    .rst_ni,
+    .fv_i,
+    .model_wr_i,
+    .leaf_valid_o,
+    .leaf_phase_o,
+    .leaf_o,
+    .leaf_class_o,
+    .leaf_tag_o
+);
+
+bind nb_acc nb_acc_select_sva #(
+    .Build   (Build),
+    .NumTrees(NumTrees)
+) u_select_sva (
+    .clk_i,
+    .rst_ni,
+    .leaf_valid_i,
+    .leaf_phase_i,
+    .leaf_i,
+    .leaf_class_i,
+    .leaf_tag_i,
+    .model_wr_i,
+    .score_valid_o,
+    .score_o
+);
+
+bind nb_dec nb_dec_select_sva u_select_sva (
+    .clk_i,
+    .rst_ni,
+    .score_valid_i,
+    .score_i,
+    .score_tag_i,
+    .model_wr_i,
+    .early_d,
+    .delay_valid,
+    .delay_record,
+    .early_o,
+    .raw_o,
+    .dec_o
 );
 
 // verilator lint_on UNUSEDSIGNAL

@@ -15,6 +15,13 @@ runs=(
   "unit/tree gaps"
   "unit/tree banks"
   "unit/tree write_inactive"
+  "unit/acc directed"
+  "unit/acc random"
+  "unit/acc banks"
+  "unit/acc bank_write"
+  "unit/dec banks"
+  "unit/dec bank_write"
+  "unit/dec random"
   "unit/dec delay_0"
   "unit/dec delay_1"
   "unit/dec delay_37"
@@ -38,7 +45,7 @@ build_bench() {
   [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       -O2 -j 2 -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
-      -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
+      -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_pkg.sv formal/nb_core_flight.sv formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench (see $dir/build.log)"
   fi
 }
