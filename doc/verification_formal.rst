@@ -3,11 +3,12 @@ Formal verification
 
 Fixed latency and order, epoch and bank binding, the fold sequence, the
 slot numbering and the output delay are proved with SymbiYosys at small
-sizes. The proofs read the RTL through ``read_slang`` with ``SYNTHESIS``
-defined, so the concurrent assertions of the units are left out and the
-harnesses carry their own immediate checks. The one exception is the
-delay proof of the register-file wrapper's simulation model, described
-below.
+sizes, and so are the bank selection and the datapath of ``nb_tree``,
+``nb_acc`` and ``nb_dec``. The proofs read the RTL through
+``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions
+of the units are left out and the harnesses carry their own immediate
+checks. The one exception is the delay proof of the register-file
+wrapper's simulation model, described below.
 
 ``make formal`` runs ``formal/run.sh``. It runs every proof, two at a time
 (``FORMAL_JOBS``), each with a limit of 600 s (``FORMAL_TIMEOUT``), and
@@ -51,7 +52,19 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
                                                ``2t+1`` written to bank ``b`` carries
                                                leaves equal to ``2t + b + 1`` and class
                                                tag ``(t + b) mod 4``, and the node
-                                               decisions are cut.
+                                               decisions are cut. For the select
+                                               proof, the bank flops are cut and a
+                                               copy of ``nb_tree`` holds the watched
+                                               bank's contents in its bank 0.
+nb_acc_fv         ``nb_acc``, both builds,     Reset first. Leaves arrive in phases 0
+                  ``NUM_TREES`` = 4            to 3 on consecutive cycles with one
+                                               tag, and the next event may follow at
+                                               once. The bus does not write the
+                                               watched bank while the watched event is
+                                               in the unit.
+nb_dec_fv         ``nb_dec``                   Reset first. Scores, tags, registers and
+                                               the model bus free. The register file
+                                               macros of the delay line are cut.
 ================  ===========================  =========================================
 
 In ``nb_core_fv`` every register, commit and playback request can be
@@ -72,6 +85,52 @@ of the wrapper, with the macro replaced by ``formal/nb_regfile_fv.sv``, a
 behavioral model with the timing of the macro's liberty view and free
 data for the same undefined reads. It checks the wrapper's connection of
 the macro as well.
+
+Bank selection and datapath
+---------------------------
+
+The select proofs give both banks arbitrary contents, through the model
+write bus in ``nb_acc`` and ``nb_dec`` and by cutting the bank flops in
+``nb_tree``, carry events of both banks in any order, and compare the
+result for every event of one bank, the watched bank, with a result
+that depends on the contents of that bank alone. The
+watched bank, and in ``nb_acc`` the class and in ``nb_dec`` the
+algorithm, is a free constant chosen in the first cycle. A stage that
+reads the other bank, or the bank of a neighbouring slice, gives a
+different result for some choice of contents.
+
+* ``nb_tree`` is compared with a second instance of ``nb_tree`` that is
+  given only bank 0 events. The bank flops of both instances are cut, so
+  both banks take any contents in every cycle, and the copy's bank 0 is
+  assumed to hold what the watched bank of the unit holds. Every leaf and
+  class tag of an event of the watched bank must be equal in both. The
+  copy is the same RTL, so this proof shows the bank selection of the
+  stages only. The phase selection and the path from the bus into the
+  bank flops rest on the leaf proof, for the leaf and class fields.
+* ``nb_acc`` is compared with a reference in the harness, written from
+  the specification. It watches one event of the watched bank, adds the
+  bias last written to that bank and the leaves of the watched class over
+  the 4 phases in 32-bit integers, and saturates the total once to 18
+  bits.
+* ``nb_dec`` is compared with the signed cut test of the watched
+  algorithm's definition, as last written to the watched bank, on every
+  event of that bank. The raw result is the only part of the decision
+  that the banks affect.
+
+In ``nb_acc`` and ``nb_dec`` a reference result is compared only when the
+rows it depends on have been written since reset, because the bank flops
+have no reset. The ``nb_acc`` harness assumes that the bus does not write
+the watched bank while the watched event is in the unit, which the epoch
+proof shows for the core. The ``nb_dec`` reference takes every write at
+the same edge as the unit and needs no such rule, and neither does the
+``nb_tree`` copy, whose bank follows the unit's in every cycle.
+
+The ``nb_dec`` proof also shows that the early record is the decision of
+the cycle before and that the output register holds the delay line's
+record of the cycle before. With the delay proof, which covers the line
+together with the early register as the record at distance 1, a decision
+with ``OUT_DELAY`` = d leaves ``dec_o`` exactly d cycles after ``early_o``
+with the same fields.
 
 Core checks
 -----------
@@ -136,12 +195,25 @@ nb_tree fold               Every feature vector gives ``leaf_valid_o`` on 4 cons
 nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` of a slice of
                            bank ``b`` come from tree ``p * E + e`` of bank ``b``, with E =
                            ``NUM_TREES / 4``.
+nb_tree select             For every event of the watched bank, the leaf and class of every
+                           engine and phase equal those of a copy of ``nb_tree`` whose bank
+                           0 holds that bank's contents. Helpers state that every stage
+                           holding a slice of the watched bank agrees with the copy's.
+nb_acc acc                 The score of the watched class for the watched event is the
+                           bias of its bank plus the leaves of that class, summed exactly
+                           and saturated once. In the tower build class 0 takes every
+                           leaf and the other scores are 0. Helpers state the phase sums
+                           and the accumulator at every phase.
+nb_dec dec                 The raw result of the watched algorithm for every event of the
+                           watched bank is the signed cut test of that bank's definition.
+                           The early register and the output register each hold the
+                           record of the cycle before.
 =========================  ================================================================
 
 The slots proof together with the order proof gives decisions in
 crossing-ID order. The delay proof covers the line of ``nb_dec`` with the
-early register that serves a delay of 1. The output register of
-``nb_dec`` is not part of any proof.
+early register that serves a delay of 1, and the ``nb_dec`` proof covers
+its output register.
 
 Results
 -------
@@ -166,43 +238,70 @@ nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          2     
 nb_tree fold_4             abc pdr          unbounded                     62        pass
 nb_tree fold_8             abc pdr          unbounded                     120       pass
 nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   185       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    112       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          62        pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          13        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          8         pass
 sva                        verilator        15 tests                      642       pass
 =========================  ===============  ============================  ========  =======
+
+The four rows from ``nb_tree select_4`` on were measured one proof at a
+time with ``sby`` on the same machine while it carried about six times
+its core count in load. Their process times were 36 s, 22 s, under 13 s and under 8 s.
 
 The reach tasks are bounded searches that stop at the first trace, found
 at step 78 in the object build and 71 in the tower build. The tree
 harness runs with two solver steps per clock cycle because the bank and
 fan-out registers sit behind clock gates, so the leaf proof depth of 20
-steps is 10 cycles. The leaf, slots and delay proofs carry helper
-assertions on the internal state (the bank flops and the row register in
-front of them, the crossings ahead of the current slot, and the write
-pointer, the read flag and the macro entry of one watched record), which
-are proved with the rest.
+steps is 10 cycles and the select proof depth of 4 steps is 2 cycles. The leaf, slots, delay and select proofs carry
+helper assertions on the internal state (the bank flops and the row
+register in front of them, the crossings ahead of the current slot, the
+write pointer, the read flag and the macro entry of one watched record,
+the stages of both tree instances, the bias, phase sums and accumulator
+of the watched event and the cut definition of the watched algorithm),
+which are proved with the rest.
 
 Concurrent forms
 ----------------
 
 ``formal/nb_formal_sva.sv`` states the properties as concurrent
 assertions with the project macros and binds them into ``nb_core``,
-``nb_ttc``, ``nb_tree``, ``nb_fsel``, ``nb_tree_engine``, ``nb_tree_bank``
-and ``nb_dec_delay``. In simulation the delay assertion applies once
-``OUT_DELAY`` has held for 64 cycles, and from reset on. The tree row
-check of the epoch proof has its concurrent form in ``nb_tree`` itself
-(``bank_idle_when_written``). The leaf proof has no direct concurrent
-form, because its leaf codes are a formal assumption. In simulation the
-decode assertion checks that each row of each bank enables the record
-half of its own tree, the bank assertion checks that the record takes the
-row, and the tree unit bench compares every leaf with the reference model.
+``nb_ttc``, ``nb_tree``, ``nb_fsel``, ``nb_tree_engine``, ``nb_tree_bank``,
+``nb_acc``, ``nb_dec`` and ``nb_dec_delay``. The in-flight bookkeeping of
+the core checks is one module, ``formal/nb_core_flight.sv``, shared by the
+proof and the concurrent form, and the reference functions of the
+datapath are in ``formal/nb_formal_pkg.sv``, shared in the same way. In
+simulation the delay assertion applies once ``OUT_DELAY`` has held for 64
+cycles, and from reset on. The tree row check of the epoch proof has its
+concurrent form in ``nb_tree`` itself (``bank_idle_when_written``). The
+leaf proof has no direct concurrent form, because its leaf codes are a
+formal assumption. In simulation the decode assertion checks that each
+row of each bank enables the record half of its own tree, the bank
+assertion checks that the record takes the row, and the tree unit bench
+compares every leaf with the reference model.
 
-``formal/sva.sh`` builds four benches with the assertions bound in and
+The select properties are checked in simulation on every event of both
+banks, against references that keep a copy of every row written to each
+bank. The ``nb_tree`` form is stronger than its proof: every leaf is
+compared with the serial walk of the record of the slice's bank and
+tree, with the features of its event. The ``nb_acc`` form compares every
+score with the exact sum of the bias of the event's bank and the leaves
+of each class, saturated once, and the ``nb_dec`` form compares the whole
+raw vector with the cut tests of the event's bank, and checks the early
+and output registers.
+
+``formal/sva.sh`` builds five benches with the assertions bound in and
 runs these tests:
 
 ==============  ==========================================================
 Bench           Tests
 ==============  ==========================================================
-``unit/tree``   ``full_rate``, ``gaps``, ``banks``, ``write_inactive``
-``unit/dec``    ``delay_0``, ``delay_1``, ``delay_37``, ``delay_63``,
-                ``delay_sweep``, ``reset``
+``unit/tree``   ``full_rate``, ``gaps``, ``banks``, ``write_inactive``,
+                ``equal``
+``unit/acc``    ``directed``, ``random``, ``banks``, ``bank_write``
+``unit/dec``    ``banks``, ``bank_write``, ``random``, ``delay_0``,
+                ``delay_1``, ``delay_37``, ``delay_63``, ``delay_sweep``,
+                ``reset``
 ``top``         ``uc2``, ``commit_traffic``, ``commit_resync``
 ``top_twr``     ``uc2``, ``commit_resync``
 ==============  ==========================================================
@@ -224,10 +323,23 @@ Limits
   induction, which is a failure, and not as a counterexample.
 * The core proofs cut the link alignment data and the whole datapath, so
   they say nothing about payloads, features, scores or replayed data.
-* The epoch proof runs at 4 trees, the fold proofs at 4 and 8 and the leaf
-  proof at 8. The bank select of the engine stages is proved in the tree
-  harness, not in the core harness.
-* ``nb_acc`` and ``nb_dec`` read their banks in one cycle each, by the bank
-  of the tag that the proof checks at their inputs (``nb_acc`` one
-  register later). That they select by that tag is read from the RTL and
-  not proved.
+* The epoch proof runs at 4 trees, the fold proofs at 4 and 8, the leaf
+  proof at 8 and the select proofs of ``nb_tree`` and ``nb_acc`` at 4.
+  The bank select of the engine stages is proved in the tree harness, not
+  in the core harness.
+* The ``nb_tree`` select proof compares the unit with a copy of the same
+  RTL, so it shows that no stage reads the other bank but not that the
+  comparisons, the phase selection or the leaf select are right. The leaf
+  proof covers the phase selection and the bus path of the leaf and class
+  fields. The bus path of the other fields (the low row and the rest of
+  the high row), the gather and node selects, the rule that a node sends
+  ``x <= threshold`` left and the leaf select are checked only in
+  simulation, by the decode and bank assertions and against the serial
+  walk.
+* The ``nb_acc`` proof runs at 4 trees, where the carry-save tree has one
+  input. At 16 trees the equivalence of the carry-save tree with the
+  exact sum did not solve in several minutes. The unit bench and the
+  concurrent form check it at 128 trees.
+* Replayed events are not part of any proof. ``nb_dec`` selects the
+  captured due vector for them, and the prescale counters, the word and
+  the accept bit are checked only in simulation.

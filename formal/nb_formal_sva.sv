@@ -368,50 +368,71 @@ module nb_tree_select_sva
   localparam int unsigned History = Depth + SlotCycles - 1;
 
   // rows as the banks hold them, which is two edges after the bus, and one cycle older
-  logic                                      bus_valid_q;
-  model_wr_t                                 bus_q;
-  row_data_t    [NumBanks-1:0][NumTrees-1:0] low_q;
-  row_data_t    [NumBanks-1:0][NumTrees-1:0] high_q;
-  logic         [NumBanks-1:0][NumTrees-1:0] low_written_q;
-  logic         [NumBanks-1:0][NumTrees-1:0] high_written_q;
-  tree_record_t [NumBanks-1:0][NumTrees-1:0] record_q;
-  logic         [NumBanks-1:0][NumTrees-1:0] record_valid_q;
-  feature_vec_t [ History-1:0]               fv_q;
+  localparam int unsigned TreeIndexWidth = RowAddrWidth - 1;
+
+  typedef logic [TreeIndexWidth-1:0] tree_index_t;
+
+  logic                       bus_valid_q;
+  model_wr_t                  bus_q;
+  logic                       held_valid_q;
+  bank_t                      held_bank_q;
+  tree_index_t                held_tree_q;
+  row_data_t                  low_q         [NumBanks][NumTrees];
+  row_data_t                  high_q        [NumBanks][NumTrees];
+  logic                       low_written_q [NumBanks][NumTrees];
+  logic                       high_written_q[NumBanks][NumTrees];
+  tree_record_t               record_q      [NumBanks][NumTrees];
+  logic                       record_valid_q[NumBanks][NumTrees];
+  feature_vec_t [History-1:0] fv_q;
+  tree_index_t                bus_tree;
+  logic                       tree_row;
+
+  assign bus_tree = bus_q.row[RowAddrWidth-1:1];
+  assign tree_row = bus_valid_q && (bus_q.row < row_addr_t'(2 * NumTrees));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bus_valid_q    <= 1'b0;
-      low_written_q  <= '0;
-      high_written_q <= '0;
-      record_valid_q <= '0;
-    end else begin
-      bus_valid_q <= model_wr_i.valid;
+      bus_valid_q  <= 1'b0;
+      held_valid_q <= 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
         for (int t = 0; t < NumTrees; t++) begin
-          if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t))) begin
-            low_written_q[b][t] <= 1'b1;
-          end
-          if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t + 1))) begin
-            high_written_q[b][t] <= 1'b1;
-          end
+          low_written_q[b][t]  <= 1'b0;
+          high_written_q[b][t] <= 1'b0;
+          record_valid_q[b][t] <= 1'b0;
         end
       end
-      record_valid_q <= low_written_q & high_written_q;
+    end else begin
+      bus_valid_q  <= model_wr_i.valid;
+      held_valid_q <= tree_row;
+      if (tree_row) begin
+        if (bus_q.row[0]) begin
+          high_written_q[bus_q.bank][bus_tree] <= 1'b1;
+        end else begin
+          low_written_q[bus_q.bank][bus_tree] <= 1'b1;
+        end
+      end
+      if (held_valid_q) begin
+        record_valid_q[held_bank_q][held_tree_q] <= low_written_q[held_bank_q][held_tree_q]
+            && high_written_q[held_bank_q][held_tree_q];
+      end
     end
   end
 
+  // one row is written per cycle, so only that tree's record changes
   always_ff @(posedge clk_i) begin
-    bus_q <= model_wr_i;
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int t = 0; t < NumTrees; t++) begin
-        if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t))) begin
-          low_q[b][t] <= bus_q.data;
-        end
-        if (bus_valid_q && (bus_q.bank == bank_t'(b)) && (bus_q.row == row_addr_t'(2 * t + 1))) begin
-          high_q[b][t] <= bus_q.data;
-        end
-        record_q[b][t] <= tree_from_rows(low_q[b][t], high_q[b][t]);
+    bus_q       <= model_wr_i;
+    held_bank_q <= bus_q.bank;
+    held_tree_q <= bus_tree;
+    if (tree_row) begin
+      if (bus_q.row[0]) begin
+        high_q[bus_q.bank][bus_tree] <= bus_q.data;
+      end else begin
+        low_q[bus_q.bank][bus_tree] <= bus_q.data;
       end
+    end
+    if (held_valid_q) begin
+      record_q[held_bank_q][held_tree_q] <=
+          tree_from_rows(low_q[held_bank_q][held_tree_q], high_q[held_bank_q][held_tree_q]);
     end
     fv_q <= {fv_q[History-2:0], fv_i};
   end

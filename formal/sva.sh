@@ -15,6 +15,7 @@ runs=(
   "unit/tree gaps"
   "unit/tree banks"
   "unit/tree write_inactive"
+  "unit/tree equal"
   "unit/acc directed"
   "unit/acc random"
   "unit/acc banks"
