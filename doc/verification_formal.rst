@@ -3,8 +3,9 @@ Formal verification
 
 Fixed latency and order, epoch and bank binding, the fold sequence, the
 slot numbering and the output delay are proved with SymbiYosys at small
-sizes, and so are the bank selection and the datapath of ``nb_tree``,
-``nb_acc`` and ``nb_dec``. The proofs read the RTL through
+sizes, and so are the bank selection of ``nb_tree``, ``nb_acc`` and
+``nb_dec``, the exact and saturating score of ``nb_acc``, the cut tests of
+``nb_dec`` and its output register. The proofs read the RTL through
 ``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions
 of the units are left out and the harnesses carry their own immediate
 checks. The one exception is the delay proof of the register-file
@@ -199,12 +200,12 @@ nb_tree select             For every event of the watched bank, the leaf and cla
                            engine and phase equal those of a copy of ``nb_tree`` whose bank
                            0 holds that bank's contents. Helpers state that every stage
                            holding a slice of the watched bank agrees with the copy's.
-nb_acc acc                 The score of the watched class for the watched event is the
+nb_datapath acc            The score of the watched class for the watched event is the
                            bias of its bank plus the leaves of that class, summed exactly
                            and saturated once. In the tower build class 0 takes every
                            leaf and the other scores are 0. Helpers state the phase sums
                            and the accumulator at every phase.
-nb_dec dec                 The raw result of the watched algorithm for every event of the
+nb_datapath dec            The raw result of the watched algorithm for every event of the
                            watched bank is the signed cut test of that bank's definition.
                            The early register and the output register each hold the
                            record of the cycle before.
@@ -219,35 +220,31 @@ Results
 -------
 
 Measured with ``make formal``, two proofs at a time, on an 8-core machine
-shared with other jobs.
+shared with other jobs, with a load average of 20 to 30 during the run.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            106       reached
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            46        reached
-nb_core latency_obj        abc pdr          unbounded                     18        pass
-nb_core order_obj          abc pdr          unbounded                     30        pass
-nb_core epoch_obj          abc pdr          unbounded                     69        pass
-nb_core latency_twr        abc pdr          unbounded                     23        pass
-nb_core order_twr          abc pdr          unbounded                     14        pass
-nb_core epoch_twr          abc pdr          unbounded                     40        pass
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          7         pass
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          2         pass
-nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          2         pass
-nb_tree fold_4             abc pdr          unbounded                     62        pass
-nb_tree fold_8             abc pdr          unbounded                     120       pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   185       pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    112       pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          62        pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          13        pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          8         pass
-sva                        verilator        15 tests                      642       pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            212       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            92        reached
+nb_core latency_obj        abc pdr          unbounded                     39        pass
+nb_core order_obj          abc pdr          unbounded                     57        pass
+nb_core epoch_obj          abc pdr          unbounded                     433       pass
+nb_core latency_twr        abc pdr          unbounded                     40        pass
+nb_core order_twr          abc pdr          unbounded                     40        pass
+nb_core epoch_twr          abc pdr          unbounded                     120       pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          18        pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          3         pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          3         pass
+nb_tree fold_4             abc pdr          unbounded                     149       pass
+nb_tree fold_8             abc pdr          unbounded                     231       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   392       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    102       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          55        pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          17        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          10        pass
+sva                        verilator        23 tests                      968       pass
 =========================  ===============  ============================  ========  =======
-
-The four rows from ``nb_tree select_4`` on were measured one proof at a
-time with ``sby`` on the same machine while it carried about six times
-its core count in load. Their process times were 36 s, 22 s, under 13 s and under 8 s.
 
 The reach tasks are bounded searches that stop at the first trace, found
 at step 78 in the object build and 71 in the tower build. The tree
@@ -307,9 +304,9 @@ Bench           Tests
 ==============  ==========================================================
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
-message in its log. In the run of the table above all 15 tests passed, in
-642 s with the builds. The proofs took about 7 minutes and the whole of
-``make formal`` about 18.
+message in its log. In the run of the table above all 23 tests passed, in
+968 s with the builds, which reused the object files of an earlier build.
+The proofs took about 10 minutes and the whole of ``make formal`` 1,983 s.
 
 Limits
 ------
@@ -337,9 +334,10 @@ Limits
   simulation, by the decode and bank assertions and against the serial
   walk.
 * The ``nb_acc`` proof runs at 4 trees, where the carry-save tree has one
-  input. At 16 trees the equivalence of the carry-save tree with the
-  exact sum did not solve in several minutes. The unit bench and the
-  concurrent form check it at 128 trees.
+  input. The same proof with ``NUM_TREES`` = 16, where the tree has two
+  levels of full adders, passed when run once by hand in 220 s on the
+  loaded machine, and is left out of ``make formal`` for its run time.
+  The unit bench and the concurrent form check the sums at 128 trees.
 * Replayed events are not part of any proof. ``nb_dec`` selects the
   captured due vector for them, and the prescale counters, the word and
   the accept bit are checked only in simulation.

@@ -26,7 +26,7 @@ proofs=(
   "nb_tree fold_4 abc-pdr unbounded"
   "nb_tree fold_8 abc-pdr unbounded"
   "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"
-  "nb_tree select_4 smtbmc-bitwuzla k-induction,depth=6"
+  "nb_tree select_4 smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath dec smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_obj smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_twr smtbmc-bitwuzla k-induction,depth=4"
