@@ -24,6 +24,14 @@ runs=(
   "unit/tree gaps"
   "unit/tree banks"
   "unit/tree write_inactive"
+  "unit/tree equal"
+  "unit/acc directed"
+  "unit/acc random"
+  "unit/acc banks"
+  "unit/acc bank_write"
+  "unit/dec banks"
+  "unit/dec bank_write"
+  "unit/dec random"
   "unit/dec delay_0"
   "unit/dec delay_1"
   "unit/dec delay_37"
@@ -44,12 +52,13 @@ build_bench() {
   rm -f "$dir/obj/sim"
   local cache_flags=()
   [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
-  # every bench at -O0 whatever its copt file asks, because these tests are short and an
-  # optimized testbench compiles for minutes
+  # -O0 unless the bench asks for more, because these tests are short and an optimized
+  # testbench compiles for minutes
   local copt=${TEST_COPT:--O0}
+  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       -O2 -j 2 "${cache_flags[@]}" -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
-      -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
+      -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_pkg.sv formal/nb_core_flight.sv formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench (see $dir/build.log)"
   fi
   return 0
