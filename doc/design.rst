@@ -282,9 +282,31 @@ Registers
 every access without a wait state, except ``MODEL_DATA`` reads, which
 wait one cycle for the shadow macro. Addresses from 0x800 up are passed
 to ``nb_mon`` and ``nb_spy`` on a register port that answers in the same
-cycle. The read data is gated only by the read refusals (unmapped
-address, shadow or register port error), which keeps the write value
-checks off the read data path.
+cycle.
+
+Every request that leaves ``nb_csr`` for the control logic of another
+unit comes from a flop: the ``CTRL.RESYNC`` and ``CTRL.COMMIT`` strobes
+to ``nb_ttc`` and ``nb_mdl``, the shadow model port to ``nb_mdl`` and the
+register port to ``nb_mon`` and ``nb_spy`` (request, direction, address
+and write data). APB holds the address, direction, write data and strobes
+from the setup phase to the end of the transfer, so each request is
+decoded in the cycle before the first access cycle (the setup phase, or
+an access cycle held off in the first cycle after reset) and its flop is
+high in that first access cycle. ``CTRL`` and the register port accesses
+complete in it and the shadow port takes its request in it, so the
+strobes fall in the cycle in which the write completes, as a decode of
+the access cycle would place them, and no APB input reaches the restart
+logic of ``nb_ttc``, the commit logic of ``nb_mdl`` or the command decode
+of ``nb_spy`` in the same cycle. Assertions check that each registered
+request equals the decode of its access cycle and that the strobes are
+one-cycle pulses.
+
+The read data is gated only by the read refusals (unmapped address and
+shadow error). A register port read is refused for its address alone,
+and ``nb_mon`` and ``nb_spy`` then answer 0 (an assertion checks it), so
+the register port error, which also carries the write value checks of
+``nb_spy``, stays off the read data path, and no write data reaches the
+read data.
 
 A write is refused when a timing register is written while enabled, and
 when ``ORBIT_LEN``, ``QUIET_LEN`` or ``RESYNC_DELAY`` is outside its

@@ -552,7 +552,9 @@ All registers are 32 bits wide at word-aligned byte addresses. Reserved
 bits read 0 and ignore writes. An access to an unmapped address is
 answered with ``pslverr`` and reads 0. Every access completes with
 ``pready`` in its first access cycle, except ``MODEL_DATA`` reads, which
-insert one wait state. Timing registers can be written only while
+insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
+``pwdata`` and ``pstrb`` must hold their values from the setup phase to
+the end of the transfer: the block decodes requests in the setup phase. Timing registers can be written only while
 ``CTRL.ENABLE`` is 0. A write to one of them while enabled is refused with
 ``pslverr`` and changes nothing.
 

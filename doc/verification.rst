@@ -64,7 +64,14 @@ Bench                  What it checks
 ``unit/csr``,          every register's reset value and access type in both builds,
 ``unit/csr_twr``       causes and the interrupt, refusals, RESYNC_DELAY 16, 17 and 255,
                        the object feature registers unmapped in the tower build,
-                       MODEL_DATA, an access in the first cycle after reset
+                       MODEL_DATA, an access in the first cycle after reset, the
+                       registered RESYNC and COMMIT strobes in the completion cycle
+``unit/resync``        ``nb_csr`` and ``nb_ttc`` together: the run start and restarts
+                       by ``CTRL.RESYNC`` written in each phase of the grid at delays 17
+                       to 21, 37 and 255, and the pin and the register in the same and
+                       in neighbouring cycles, before a scheduled restart, in its cycle
+                       and before the run start, each against the cycles of the
+                       specification's formulas and the C alignment model
 ``unit/sort``          ties in every position, all 16 equal, random events
 ``unit/feat``          delta-phi -2,048 and 2,047, deltaR squared and HT saturation,
                        DR2_SHIFT at every value with sums on each side of the bound,

@@ -491,7 +491,6 @@ module nb_core
       .evt_valid_i   (evt_valid),
       .evt_payload_i (evt_payload),
       .evt_tag_i     (evt_tag),
-      .dec_valid_i   (early.valid),
       .dec_i         (early),
       .due_i         (due),
       .pb_active_o   (pb_active),

@@ -80,7 +80,7 @@ module nb_csr
     input  logic                                                    commit_done_i,
     input  logic                                                    commit_abort_i,
     input  logic         [ AbortCountWidth-1:0]                     abort_count_i,
-    // monitor and spy registers, answered in the access cycle
+    // monitor and spy registers, requested from flops and answered in the access cycle
     output logic                                                    ext_req_o,
     output logic                                                    ext_write_o,
     output logic         [    ApbAddrWidth-1:0]                     ext_addr_o,
@@ -197,6 +197,19 @@ module nb_csr
   logic [WordIndexWidth-1:0] model_word_q;
   logic read_wait_q;
 
+  // requests to other units, decoded one cycle ahead and registered
+  logic access_next;
+  logic ctrl_write_next;
+  logic shd_req_next;
+  logic ext_req_next;
+  logic sw_resync_q;
+  logic commit_req_q;
+  logic shd_req_q;
+  logic ext_req_q;
+  logic req_write_q;
+  logic [ApbAddrWidth-1:0] req_addr_q;
+  logic [WordWidth-1:0] req_wdata_q;
+
   // pulses
   logic [NumAlgos-1:0] prescale_clear_q;
   logic counter_clear_q;
@@ -306,13 +319,45 @@ module nb_csr
 
   assign wr = complete && apb_pwrite_i && !refused;
 
+  // Requests to other units leave flops. APB holds paddr, pwrite, pwdata and pstrb from the setup
+  // phase to the end of the transfer, so a request is decoded in the cycle before the first access
+  // cycle (the setup phase, or an access cycle still held off by reset) and its flop is high in
+  // that first access cycle. CTRL and the monitor and spy registers complete in it, and the
+  // shadow model takes its request in it, so the APB timing is that of a combinational decode.
+  assign access_next = apb_psel_i && !(active_q && apb_penable_i);
+  assign ctrl_write_next = access_next && apb_pwrite_i && (reg_sel == RegCtrl);
+  assign shd_req_next = access_next && (reg_sel == RegModelData)
+      && (!apb_pwrite_i || (apb_pstrb_i == '1));
+  assign ext_req_next = access_next && (reg_sel == RegExt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_resync_q  <= 1'b0;
+      commit_req_q <= 1'b0;
+      shd_req_q    <= 1'b0;
+      ext_req_q    <= 1'b0;
+      req_write_q  <= 1'b0;
+      req_addr_q   <= '0;
+      req_wdata_q  <= '0;
+    end else begin
+      sw_resync_q  <= ctrl_write_next && apb_pwdata_i[CtrlResync];
+      commit_req_q <= ctrl_write_next && apb_pwdata_i[CtrlCommit];
+      shd_req_q    <= shd_req_next;
+      ext_req_q    <= ext_req_next;
+      if (access_next) begin
+        req_write_q <= apb_pwrite_i;
+        req_addr_q  <= apb_paddr_i;
+        req_wdata_q <= apb_pwdata_i;
+      end
+    end
+  end
+
   // shadow model port, writes answered at once and reads one cycle later
-  assign shd_req_o = access && (reg_sel == RegModelData)
-      && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
-  assign shd_write_o = apb_pwrite_i;
-  assign shd_row_o = model_row_q;
-  assign shd_word_o = model_word_q;
-  assign shd_wdata_o = apb_pwdata_i;
+  assign shd_req_o   = shd_req_q;
+  assign shd_write_o = req_write_q;
+  assign shd_row_o   = model_row_q;
+  assign shd_word_o  = model_word_q;
+  assign shd_wdata_o = req_wdata_q;
 
   // read mux
   always_comb begin
@@ -375,12 +420,13 @@ module nb_csr
     endcase
   end
 
-  assign apb_pready_o = ready;
+  assign apb_pready_o  = ready;
   assign apb_pslverr_o = complete && refused;
-  // read data is gated by the read refusals only, which keeps the write-value checks off this path
-  assign read_refused = (reg_sel == RegNone) || ((reg_sel == RegModelData) && shd_err_i)
-      || ((reg_sel == RegExt) && ext_err_i);
-  assign apb_prdata_o = (complete && !apb_pwrite_i && !read_refused) ? rdata : '0;
+  // Read data is gated by the read refusals only, which keeps the write-value checks off this
+  // path. The monitor and spy registers refuse a read for its address alone and then read 0
+  // (checked below), so their error, which also carries the write-value checks, is left out.
+  assign read_refused  = (reg_sel == RegNone) || ((reg_sel == RegModelData) && shd_err_i);
+  assign apb_prdata_o  = (complete && !apb_pwrite_i && !read_refused) ? rdata : '0;
 
   // interrupt causes, a set wins over its clear
   always_comb begin
@@ -531,16 +577,16 @@ module nb_csr
   end
 
   // monitor and spy registers
-  assign ext_req_o = access && (reg_sel == RegExt);
-  assign ext_write_o = apb_pwrite_i;
-  assign ext_addr_o = apb_paddr_i;
-  assign ext_wdata_o = apb_pwdata_i;
+  assign ext_req_o = ext_req_q;
+  assign ext_write_o = req_write_q;
+  assign ext_addr_o = req_addr_q;
+  assign ext_wdata_o = req_wdata_q;
 
   // outputs
   assign irq_o = irq_q;
   assign enable_o = enable_q;
-  assign sw_resync_o = wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlResync];
-  assign commit_req_o = wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlCommit];
+  assign sw_resync_o = sw_resync_q;
+  assign commit_req_o = commit_req_q;
   assign orbit_len_o = orbit_len_q;
   assign resync_delay_o = resync_delay_q;
   assign out_delay_o = out_delay_q;
@@ -557,6 +603,16 @@ module nb_csr
   assign status_clear_o = status_clear_q;
 
   // checks
+  // the access decode that the registered requests stand for
+  logic ctrl_sel;
+  logic shd_access;
+  logic request_held;
+  assign ctrl_sel = reg_sel == RegCtrl;
+  assign request_held = {req_write_q, req_addr_q, req_wdata_q}
+      == {apb_pwrite_i, apb_paddr_i, apb_pwdata_i};
+  assign shd_access = access && (reg_sel == RegModelData)
+      && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
+
   // the disable condition of each check reads the reset synchronously
   // verilator lint_off SYNCASYNCNET
   `NB_ASSERT(ApbEnableNeedsSelect, apb_penable_i |-> apb_psel_i)
@@ -568,6 +624,17 @@ module nb_csr
   `NB_ASSERT(ApbReadyInAccess, apb_pready_o |-> apb_psel_i && apb_penable_i)
   `NB_ASSERT(ApbErrorWithReady, apb_pslverr_o |-> apb_pready_o)
   `NB_ASSERT(ApbOneWaitState, apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o)
+  `NB_ASSERT(ApbHoldFromSetup, apb_psel_i && !apb_penable_i |=> $stable
+                               ({apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i}))
+  // the registered requests are exactly the decode of the access in their cycle
+  `NB_ASSERT(ResyncInCompletion, sw_resync_o == (wr && ctrl_sel && apb_pwdata_i[CtrlResync]))
+  `NB_ASSERT(CommitInCompletion, commit_req_o == (wr && ctrl_sel && apb_pwdata_i[CtrlCommit]))
+  `NB_ASSERT(ResyncIsPulse, sw_resync_o |=> !sw_resync_o)
+  `NB_ASSERT(CommitIsPulse, commit_req_o |=> !commit_req_o)
+  `NB_ASSERT(ShadowInFirstAccess, shd_req_o == shd_access)
+  `NB_ASSERT(ExtInCompletion, ext_req_o == (complete && (reg_sel == RegExt)))
+  `NB_ASSERT(RequestHeld, shd_req_o || ext_req_o |-> request_held)
+  `NB_ASSERT(ExtRefusedReadIsZero, ext_req_o && !ext_write_o && ext_err_i |-> ext_rdata_i == '0)
   `NB_ASSERT(ShadowReadAnswered, read_wait_q |-> shd_ack_i)
   `NB_ASSERT(ShadowAckExpected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
   `NB_ASSERT(ShadowWriteAnswered, shd_req_o && shd_write_o |-> shd_ack_i)

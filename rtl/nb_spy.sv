@@ -19,8 +19,7 @@ module nb_spy
     input  logic                          evt_valid_i,
     input  payload_t                      evt_payload_i,
     input  tag_t                          evt_tag_i,
-    // early decision
-    input  logic                          dec_valid_i,
+    // early decision, qualified by its valid bit
     input  decision_t                     dec_i,
     input  algo_vec_t                     due_i,
     // playback into nb_lnk
@@ -126,7 +125,6 @@ module nb_spy
       .evt_read_i,
       .evt_valid_i,
       .evt_tag_i,
-      .dec_valid_i,
       .dec_i,
       .due_i,
       .payload_we_o    (payload_we),

@@ -19,8 +19,7 @@ module nb_spy_capture
     // verilator lint_off UNUSEDSIGNAL
     input  tag_t                      evt_tag_i,
     // verilator lint_on UNUSEDSIGNAL
-    // early decision
-    input  logic                      dec_valid_i,
+    // early decision, qualified by its valid bit
     // the spy stores no scores, and a captured decision is never a replayed one
     // verilator lint_off UNUSEDSIGNAL
     input  decision_t                 dec_i,
@@ -195,7 +194,7 @@ module nb_spy_capture
   // the disable condition of each check reads the reset synchronously
   // verilator lint_off SYNCASYNCNET
   `NB_ASSERT(CountBound, count_q <= spy_count_t'(SpyEntries))
-  `NB_ASSERT(DecisionForMark, mark_q[MarkStages-1] |-> dec_valid_i)
+  `NB_ASSERT(DecisionForMark, mark_q[MarkStages-1] |-> dec_i.valid)
   `NB_ASSERT(CaptureIsLive, captured |-> !evt_tag_i.playback && evt_valid_i)
   `NB_ASSERT(CaptureOnlyArmed, captured |-> (state_q == CaptureRun) || (state_q == CaptureDrain))
   `NB_ASSERT(StoppedEmpty, state_q == CaptureStopped |-> marks_empty)

@@ -54,6 +54,13 @@ module nb_ttc
   logic                               pending_d;
   slot_count_t                        slots_left_q;
   slot_count_t                        slots_left_d;
+  // a restart scheduled by a resync between the run-start resync and the run start
+  logic                               later_q;
+  logic                               later_d;
+  slot_count_t                        later_left_q;
+  slot_count_t                        later_left_d;
+  logic                               start_pending;
+  slot_count_t                        resync_left;
   logic                               boundary;
   logic                               resync_boundary;
   logic                               restart_now;
@@ -104,7 +111,12 @@ module nb_ttc
   // a slot the cycle is a boundary of the new grid and already counts toward the restart.
   assign boundary = phase_valid_q && (phase_q == phase_t'(SlotCycles - 1));
   assign resync_boundary = resync_phase == phase_t'(SlotCycles - 1);
-  assign restart_now = boundary && pending_q && (slots_left_q == slot_count_t'(1)) && !resync_now;
+  assign resync_left = resync_boundary ? resync_slots - slot_count_t'(1) : resync_slots;
+  // A resync replaces a scheduled restart that has not yet taken effect, but never the run start:
+  // one that comes before the run start schedules its restart after it.
+  assign start_pending = pending_q && !running_q;
+  assign restart_now = boundary && pending_q && (slots_left_q == slot_count_t'(1))
+      && !(resync_now && running_q);
 
   always_comb begin
     phase_valid_d = phase_valid_q;
@@ -112,20 +124,34 @@ module nb_ttc
     running_d     = running_q;
     pending_d     = pending_q;
     slots_left_d  = slots_left_q;
+    later_d       = later_q;
+    later_left_d  = later_left_q;
 
     if (boundary && pending_q) begin
       slots_left_d = slots_left_q - slot_count_t'(1);
     end
+    if (boundary && later_q) begin
+      later_left_d = later_left_q - slot_count_t'(1);
+    end
+    // the run start hands over the restart scheduled behind it
     if (restart_now) begin
-      running_d = 1'b1;
-      pending_d = 1'b0;
+      running_d    = 1'b1;
+      pending_d    = later_q;
+      slots_left_d = later_q ? later_left_q - slot_count_t'(1) : '0;
+      later_d      = 1'b0;
+      later_left_d = '0;
     end
 
     if (resync_now) begin
       phase_valid_d = 1'b1;
       phase_d       = resync_phase + phase_t'(1);
-      pending_d     = 1'b1;
-      slots_left_d  = resync_boundary ? resync_slots - slot_count_t'(1) : resync_slots;
+      if (start_pending && !restart_now) begin
+        later_d      = 1'b1;
+        later_left_d = resync_left;
+      end else begin
+        pending_d    = 1'b1;
+        slots_left_d = resync_left;
+      end
     end
 
     if (!enable_i) begin
@@ -133,6 +159,8 @@ module nb_ttc
       running_d     = 1'b0;
       pending_d     = 1'b0;
       slots_left_d  = '0;
+      later_d       = 1'b0;
+      later_left_d  = '0;
     end
   end
 
@@ -176,7 +204,10 @@ module nb_ttc
     end
 
     for (int unsigned k = 1; k <= SlotsAhead; k++) begin
-      if (pending_d && (slot_count_t'(k) >= slots_left_d)) begin
+      if (later_d && (slot_count_t'(k) >= later_left_d)) begin
+        slot_valid_d[CurrentSlot+k] = 1'b1;
+        slot_crossing_d[CurrentSlot+k] = crossing_t'(slot_count_t'(slot_count_t'(k) - later_left_d));
+      end else if (pending_d && (slot_count_t'(k) >= slots_left_d)) begin
         slot_valid_d[CurrentSlot+k] = 1'b1;
         slot_crossing_d[CurrentSlot+k] = crossing_t'(slot_count_t'(slot_count_t'(k) - slots_left_d));
       end else begin
@@ -229,6 +260,8 @@ module nb_ttc
       running_q       <= 1'b0;
       pending_q       <= 1'b0;
       slots_left_q    <= '0;
+      later_q         <= 1'b0;
+      later_left_q    <= '0;
       restart_q       <= 1'b0;
       ahead_q         <= '0;
       orbit_q         <= '0;
@@ -243,6 +276,8 @@ module nb_ttc
       running_q       <= running_d;
       pending_q       <= pending_d;
       slots_left_q    <= slots_left_d;
+      later_q         <= later_d;
+      later_left_q    <= later_left_d;
       restart_q       <= restart_now && enable_i;
       ahead_q         <= ahead_d;
       orbit_q         <= orbit_d;
@@ -273,6 +308,8 @@ module nb_ttc
   `NB_ASSERT(running_needs_phase, running_q |-> phase_valid_q)
   `NB_ASSERT(restart_on_slot_start, restart_q |-> running_q && phase_q == '0 && crossing_o == '0)
   `NB_ASSERT(pending_slots_nonzero, pending_q |-> slots_left_q != '0)
+  `NB_ASSERT(later_only_before_start, later_q |-> start_pending && phase_valid_q)
+  `NB_ASSERT(later_after_start, later_q |-> later_left_q > slots_left_q)
   `NB_ASSERT(crossing_in_orbit, running_q |-> OrbitLenWidth'(crossing_o) < orbit_len_i)
   `NB_ASSERT(window_left_rule, window_open_q == (window_left_q != '0))
   `NB_ASSERT(window_needs_run, window_open_q |-> running_q)

@@ -85,8 +85,9 @@ module tb_csr
   logic        ext_last_write;
   logic [31:0] ext_last_wdata;
 
-  assign ext_rdata = {20'hA5C3E, ext_addr};
+  // like the monitor and spy registers, a refused access reads 0
   assign ext_err   = ext_addr >= 12'hC00;
+  assign ext_rdata = ext_err ? '0 : {20'hA5C3E, ext_addr};
 
   always @(posedge clk) begin
     if (ext_req) begin
@@ -617,20 +618,34 @@ module tb_csr
       end
     join
     tick();
-    // resync and commit in the completion cycle
+    // resync and commit in the completion cycle, from a flop, so high for the whole cycle
     fork
       wr('h008, 32'h3);
       begin
-        @(posedge clk);
         #0.1;
         check(!sw_resync, "no resync in setup");
+        @(posedge clk);
+        #0.1;
+        check(sw_resync && !commit_req, "resync from the start of the access cycle");
         @(negedge clk);
         #0.5;
-        check(sw_resync && !commit_req, "resync pulse in the completion cycle");
+        check(sw_resync && !commit_req && pready, "resync pulse in the completion cycle");
       end
     join
     tick();
     check(!sw_resync, "resync is a pulse");
+    fork
+      wr('h008, 32'h5);
+      begin
+        #0.1;
+        check(!commit_req, "no commit in setup");
+        @(negedge clk);
+        #0.5;
+        check(commit_req && !sw_resync && pready, "commit pulse in the completion cycle");
+      end
+    join
+    tick();
+    check(!commit_req, "commit is a pulse");
     wr('h008, 0);
     // sine table
     if (!Tower) begin
@@ -753,6 +768,28 @@ module tb_csr
     tick(2);
     rst_n = 1;
     rd('h034, 0);
+    // setup phase in reset, so the access phase starts in the first cycle after it and is held
+    // off for one cycle: the registered resync strobe still falls in the completion cycle
+    rst_n = 0;
+    tick(2);
+    psel   = 1;
+    pwrite = 1;
+    paddr  = 'h008;
+    pwdata = 32'h2;
+    pstrb  = 4'hF;
+    tick();
+    rst_n   = 1;
+    penable = 1;
+    #0.5;
+    check(!pready && !sw_resync, "access held off in the first cycle after reset");
+    tick();
+    #0.5;
+    check(pready && !pslverr && sw_resync, "resync strobe in the completion cycle");
+    tick();
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    check(!sw_resync, "resync is a pulse");
   endtask
 
   task automatic test_reset_access();

@@ -59,7 +59,6 @@ module tb_spy;
       .evt_valid_i   (evt_valid),
       .evt_payload_i (evt_payload),
       .evt_tag_i     (evt_tag),
-      .dec_valid_i   (dec_valid),
       .dec_i         (dec),
       .due_i         (due),
       .pb_active_o   (pb_active),

@@ -1,0 +1,2 @@
+UNIT_TESTS += unit/resync:sw_timing
+UNIT_TESTS += unit/resync:hw_sw
