@@ -554,9 +554,10 @@ answered with ``pslverr`` and reads 0. Every access completes with
 ``pready`` in its first access cycle, except ``MODEL_DATA`` reads, which
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
-the end of the transfer: the block decodes requests in the setup phase. Timing registers can be written only while
-``CTRL.ENABLE`` is 0. A write to one of them while enabled is refused with
-``pslverr`` and changes nothing.
+the end of the transfer: the block decodes requests in the setup phase.
+Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
+to one of them while enabled is refused with ``pslverr`` and changes
+nothing.
 
 Access types are RO (read only, writes ignored), RW, W1C (write 1 to
 clear), W1S (write 1 to act, reads 0) and RWT (RW, timing register).
