@@ -306,7 +306,7 @@ Rows         Draw
              units named
 ===========  =====================================================================
 
-The table holds 45 rows, 23 in control and 22 in datapath logic. Five
+The table holds 44 rows, 22 in control and 22 in datapath logic. Six
 rows have left it:
 
 =====  ==============================================================================
@@ -319,13 +319,16 @@ Row    Reason
 32     Does not build: the faulty line instantiates an engine beyond the enable
        arrays.
 37     Does not build: the faulty loop writes cut bank 2, which does not exist.
+25     Line gone: the register-port request of ``nb_csr`` is decoded in the setup
+       phase and registered.
 =====  ==============================================================================
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is proved equivalent
 to the product by ``dv/mutants/prove_equivalent.sh``, which runs eqy on
 the unit (or the module named in the list) with the fault applied, in
 every run. At most two survivors may be waived, each with its reason.
-Row 25 survived its first run, and ``unit/csr:ext`` was added to kill it.
+Row 25 survived its first run, and ``unit/csr:ext`` was added to kill it,
+before its line was rewritten.
 
 The outcome of every row in the last ``make mutants`` run is below. For a
 killed row it names the first failing test in the order of the test names.
