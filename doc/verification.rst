@@ -304,9 +304,12 @@ Rows         Draw
 34 to 50     ``draw.py --since f124854 17 2 mdl lnk acc dec spy feat csr``: 17 lines
              added or changed since the first draw (commit ``f124854``) in the
              units named
+51 to 53     ``draw.py --since 0c00a8c 3 4 csr ttc lnk``: 3 lines added or changed
+             in the register-port requests, the resync scheduling and the link
+             alignment since commit ``0c00a8c``
 ===========  =====================================================================
 
-The table holds 44 rows, 22 in control and 22 in datapath logic. Six
+The table holds 47 rows, 24 in control and 23 in datapath logic. Six
 rows have left it:
 
 =====  ==============================================================================
