@@ -252,6 +252,11 @@ class nb_env;
   // clock loop: drive in the low half, sample just after
   task run_clock();
     cycle = 0;
+    #1;
+    $display("ports before the first clock: tready %b pready %b dec_valid %b irq %b spy_tvalid %b",
+             bus.lnk_tready, bus.pready, bus.dec_valid, bus.irq, bus.spy_tvalid);
+    $display("data ports before the first clock: dec_word %h dec_crossing %h spy_tdata %h",
+             bus.dec_word, bus.dec_crossing, bus.spy_tdata);
     forever begin
       @(negedge bus.clk);
       cycle++;
@@ -297,6 +302,7 @@ class nb_env;
 
   function void sample();
     nb_apb_txn txn;
+    // every sample follows a rising edge, so the in-reset checks start at the first edge in reset
     if (in_reset) begin
       check(bus.lnk_tready == '0, "tready high in reset");
       check(bus.pready !== 1'b1, "pready high in reset");

@@ -5,7 +5,8 @@ interface nb_top_if (
 
   `include "nb_tb_bench.svh"
 
-  logic                                     rst_n;
+  // high before time 0, so the reset has a falling edge from any initial state
+  logic                                     rst_n = 1'b1;
   logic [TbLinks-1:0][TbLinkWidth-1:0]      lnk_tdata;
   logic [TbLinks-1:0][UserWidth-1:0]        lnk_tuser;
   logic [TbLinks-1:0]                       lnk_tlast;

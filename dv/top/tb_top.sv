@@ -8,12 +8,9 @@ module tb_top #(
 
   localparam time ClockPeriod = 10ns;
 
-  logic clk;
+  logic clk = 1'b0;
 
-  initial begin
-    clk = 1'b0;
-    forever #(ClockPeriod / 2) clk = ~clk;
-  end
+  initial forever #(ClockPeriod / 2) clk = ~clk;
 
   nb_top_if bus (.clk(clk));
 
