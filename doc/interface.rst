@@ -24,12 +24,17 @@ reset domain.
 
 While the block is in reset, every ``tready`` output is low, ``pready`` is
 low, ``dec_valid_o``, ``spy_tvalid_o`` and ``irq_o`` are low, and no port
-accepts a transfer. After reset every register holds its reset value, the
-block is disabled and no model is loaded. The first APB transfer may start
-in the first cycle after reset ends. ``lnk_tready_o`` is driven by a flop
-that is reset with the logic, so it rises one cycle after reset ends, on
-the third rising edge after ``rst_ni`` rises. Beats offered from that
-cycle on are accepted (and discarded, because the block is disabled).
+accepts a transfer. These values hold from the first rising edge of
+``clk_i`` at which ``rst_ni`` is low until the block leaves reset. Before
+that edge, for example at power-up, the outputs are undefined, so
+``rst_ni`` must stay low over at least one rising edge.
+
+After reset every register holds its reset value, the block is disabled
+and no model is loaded. The first APB transfer may start in the first
+cycle after reset ends. ``lnk_tready_o`` is driven by a flop that is reset
+with the logic, so it rises one cycle after reset ends, on the third
+rising edge after ``rst_ni`` rises. Beats offered from that cycle on are
+accepted (and discarded, because the block is disabled).
 
 Ports
 -----
