@@ -102,15 +102,42 @@ Bench                  What it checks
 The tests whose names end in ``_xinit`` run from a random initial value
 of every flop and memory word (``+verilator+rand+reset+2`` with a fixed
 seed): one test of ``unit/sort``, one of ``unit/feat`` and two each of
-``unit/lnk`` and ``unit/mdl``. The ``unit/lnk`` and ``unit/mdl`` benches
-check the outputs in reset from the first clock, so they drop the reset at
-time 0 with a falling edge. A reset that is low from time 0 has no edge and
-would leave the asynchronous-reset flops at their random values until that
-clock. The other tests, the top-level tests included, start from the
-simulator's zero state. A top-level test from a random state fails in the
-first clock of reset, because the output of the reset synchronizer can
-start low, so no falling edge reaches the flops behind it before that
-clock and the port checks in reset see their random values.
+``unit/lnk``, ``unit/mdl``, ``top`` and ``top_twr``. The ``unit/lnk``,
+``unit/mdl`` and top-level benches check the outputs in reset from the
+first clock, so they drop the reset at time 0 with a falling edge. A reset
+that is low from time 0 has no edge and would leave the
+asynchronous-reset flops at their random values until that clock. The
+other tests start from the simulator's zero state.
+
+At the top level the reset reaches the logic through a synchronizer whose
+output can itself start low. The flops behind it then see no falling edge
+at time 0 and hold their random values until the first rising clock edge,
+which is why the interface specification defines the ports in reset only
+from that edge. The top-level bench samples the ports 1 ns after every
+falling clock edge, so its in-reset checks start after the first rising
+edge in every test. It also logs the port values before that edge. They
+are random when the seed starts the synchronizer low and all low when it
+starts high, because the falling edge of the synchronizer output then
+resets the flops at time 0.
+
+=================================  ====  ==========================================  =====
+Test                               Seed  Control outputs before the first edge       CPU s
+=================================  ====  ==========================================  =====
+``top:directed_xinit``             3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  0.01
+                                         high
+``top_twr:directed_xinit``         3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  0.01
+                                         high
+``top:commit_traffic_xinit``       8     all low                                     10
+``top_twr:commit_resync_xinit``    8     all low                                     6.4
+=================================  ====  ==========================================  =====
+
+The two ``directed_xinit`` tests fail at the first rising edge, where the
+design's own in-reset assertion (``quiet_in_reset`` in the top module)
+samples the ports before that edge has reset them. They are listed in
+``dv/known_failing.txt``. The two traffic tests run to the end, with every
+decision and epoch checked against the reference model. The CPU times are
+for one run with the bench already built, and those of the failing tests
+end at the first edge.
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
@@ -176,6 +203,9 @@ Reset alone, in mid-traffic                    ``top:directed``, ``top_twr:direc
                                                mid-copy)
 An access in the first cycle after reset       every test (an ``ID`` read started in that
                                                cycle), ``top:reset_ready``
+Tests from a random initial state              the ``_xinit`` tests of ``unit/sort``,
+                                               ``unit/feat``, ``unit/lnk``, ``unit/mdl``,
+                                               ``top`` and ``top_twr``
 Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``
 =============================================  ================================================
 

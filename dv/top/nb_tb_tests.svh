@@ -40,14 +40,15 @@ class nb_tests;
   endfunction
 
   task run(string name);
-    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "uc2", "uc4", "uc3_tower",
-                                                 "commit_resync", "unmapped", "commit_meet"})) begin
+    if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "directed_xinit", "uc2", "uc4",
+                                                 "uc3_tower", "commit_resync", "commit_resync_xinit",
+                                                 "unmapped", "commit_meet"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
     case (name)
       "uc1": uc1();
-      "directed": directed();
+      "directed", "directed_xinit": directed();
       "uc2": uc2();
       "uc3": uc3();
       "uc3_random", "uc3_tower", "spy_start", "mon_stop": begin
@@ -58,8 +59,8 @@ class nb_tests;
       "model_cause": model_cause();
       "uc4": uc4();
       "uc4_mon": uc4_mon();
-      "commit_resync": more.commit_resync();
-      "commit_traffic": more.commit_traffic();
+      "commit_resync", "commit_resync_xinit": more.commit_resync();
+      "commit_traffic", "commit_traffic_xinit": more.commit_traffic();
       "commit_meet": more.commit_meet();
       "uc2_resync": more.uc2_resync();
       "spy_commit": more.spy_commit();
