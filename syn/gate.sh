@@ -24,7 +24,7 @@ seed=${GATE_SEED:-13}
 run_bench() {
   local name=$1
   shift
-  iverilog -g2012 -o "$out/$name.vvp" -s "tb_gate_$name" rtl/nb_pkg.sv "dv/gate/tb_gate_$name.sv" \
+  iverilog -g2012 -Idv/gate -o "$out/$name.vvp" -s "tb_gate_$name" rtl/nb_pkg.sv "dv/gate/tb_gate_$name.sv" \
     "${netlists[@]}" "${models[@]}" >"$out/${name}_build.log" 2>&1 ||
     { tail -20 "$out/${name}_build.log"; echo "gate: $name bench does not build"; exit 1; }
   vvp -n "$out/$name.vvp" "$@" >"$out/$name.log" 2>&1 || true

@@ -12,70 +12,7 @@ module tb_gate_reset;
   localparam logic [ApbDataWidth-1:0] IdObject = 32'h4E42_0100;
   localparam int unsigned ControlWidth = ObjLinks + 6;
 
-  logic                                               clk;
-  logic                                               rst_n;
-  logic [             ObjLinks-1:0][ObjLinkWidth-1:0] lnk_tdata;
-  logic [             ObjLinks-1:0][   UserWidth-1:0] lnk_tuser;
-  logic [             ObjLinks-1:0]                   lnk_tlast;
-  logic [             ObjLinks-1:0]                   lnk_tvalid;
-  wire  [             ObjLinks-1:0]                   lnk_tready;
-  logic                                               ttc_resync;
-  logic                                               psel;
-  logic                                               penable;
-  logic                                               pwrite;
-  logic [         ApbAddrWidth-1:0]                   paddr;
-  logic [         ApbDataWidth-1:0]                   pwdata;
-  logic [       ApbDataWidth/8-1:0]                   pstrb;
-  wire  [         ApbDataWidth-1:0]                   prdata;
-  wire                                                pready;
-  wire                                                pslverr;
-  wire                                                irq;
-  wire                                                dec_valid;
-  wire  [             NumAlgos-1:0]                   dec_word;
-  wire                                                dec_accept;
-  wire                                                dec_error;
-  wire                                                dec_playback;
-  wire  [        CrossingWidth-1:0]                   dec_crossing;
-  wire  [           EpochWidth-1:0]                   dec_epoch;
-  wire  [NumClasses*ScoreWidth-1:0]                   dec_score;
-  wire  [                     63:0]                   spy_tdata;
-  wire                                                spy_tlast;
-  wire                                                spy_tvalid;
-  logic                                               spy_tready;
-
-  nb_top_obj dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .lnk_tdata_i   (lnk_tdata),
-      .lnk_tuser_i   (lnk_tuser),
-      .lnk_tlast_i   (lnk_tlast),
-      .lnk_tvalid_i  (lnk_tvalid),
-      .lnk_tready_o  (lnk_tready),
-      .ttc_resync_i  (ttc_resync),
-      .apb_psel_i    (psel),
-      .apb_penable_i (penable),
-      .apb_pwrite_i  (pwrite),
-      .apb_paddr_i   (paddr),
-      .apb_pwdata_i  (pwdata),
-      .apb_pstrb_i   (pstrb),
-      .apb_pprot_i   (3'b000),
-      .apb_prdata_o  (prdata),
-      .apb_pready_o  (pready),
-      .apb_pslverr_o (pslverr),
-      .irq_o         (irq),
-      .dec_valid_o   (dec_valid),
-      .dec_word_o    (dec_word),
-      .dec_accept_o  (dec_accept),
-      .dec_error_o   (dec_error),
-      .dec_playback_o(dec_playback),
-      .dec_crossing_o(dec_crossing),
-      .dec_epoch_o   (dec_epoch),
-      .dec_score_o   (dec_score),
-      .spy_tdata_o   (spy_tdata),
-      .spy_tlast_o   (spy_tlast),
-      .spy_tvalid_o  (spy_tvalid),
-      .spy_tready_i  (spy_tready)
-  );
+  `include "nb_gate_dut.svh"
 
   // control outputs
   wire [ControlWidth-1:0] control = {
