@@ -31,7 +31,7 @@ help:
 	@echo "make coverage  line and branch coverage over every test"
 	@echo "make synth  full-size synthesis (outside CI)"
 	@echo "make pnr    place and route by unit (outside CI)"
-	@echo "make gate   gate-level runs of the object build at 8 trees (outside CI)"
+	@echo "make gate   gate-level runs of both builds at reduced sizes (outside CI)"
 
 # lint
 lint: $(addprefix lint-,$(BUILDS))

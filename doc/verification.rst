@@ -112,6 +112,13 @@ epoch with its captured due vector, and it must equal its capture when no
 commit has completed since the capture was armed. The ``tready`` outputs
 are checked in every cycle of every top-level test.
 
+The top-level testbench takes the tree count as its ``NUM_TREES``
+parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
+trees, and a build with fewer trees loads the first trees of a case with
+its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
+a synthesized netlist, which has no parameters, in place of the RTL (see
+Implementation results, Gate-level runs).
+
 Commit, reset and register tests
 --------------------------------
 

@@ -22,8 +22,10 @@ pnr_params_nb_tree := NumTrees 32
 ENGINE := nb_tree_engine
 ENGINE_BUILDS := nb_tree $(TOPS)
 
-# size of the gate-level check
+# sizes and tests of the gate-level runs
 GATE_TREES := 8
+GATE_TOP_TREES := 4
+GATE_TOP_TESTS := uc3_tower unmapped
 
 UNIT ?=
 PARAMS ?=
@@ -37,7 +39,8 @@ SYNTH_ORFS = $(ORFS) $(if $(filter $(UNIT),$(ENGINE_BUILDS)),HARD_ENGINE=1 FLOW_
 
 TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
-.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine netlist gate clean
+.PHONY: synth pnr synth-unit pnr-unit check-unit synth-engine abstract-engine netlist gate gate-obj \
+  gate-top clean
 
 synth:
 	@for top in $(TOPS); do \
@@ -82,13 +85,25 @@ pnr-unit: check-unit
 	$(ORFS) finish
 	$(ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
 
-# gate-level check of the object build at a reduced size. It takes the
-# netlist whatever its slack, which synth-unit reports.
+# gate-level checks at reduced sizes. They take the netlists whatever their
+# slack, which synth-unit reports.
 gate:
+	$(MAKE) --no-print-directory gate-obj
+	$(MAKE) --no-print-directory gate-top
+
+# object build in icarus, reset from X and directed events
+gate-obj:
 	$(MAKE) --no-print-directory synth-engine
 	$(MAKE) --no-print-directory netlist UNIT=nb_top_obj PARAMS='NumTrees $(GATE_TREES)'
 	$(SYN_DIR)/gate.sh $(BUILD_DIR)/gate $(GATE_TREES) \
 	  $(RESULTS)/nb_top_obj_NumTrees$(GATE_TREES)/engine/1_2_yosys.v $(ENGINE_RESULTS)/1_2_yosys.v
+
+# tower build under the top-level testbench in verilator
+gate-top:
+	$(MAKE) --no-print-directory synth-engine
+	$(MAKE) --no-print-directory netlist UNIT=nb_top_twr PARAMS='NumTrees $(GATE_TOP_TREES)'
+	$(ROOT)/dv/gate/run_top.sh $(BUILD_DIR)/gate_top $(GATE_TOP_TREES) '$(GATE_TOP_TESTS)' \
+	  $(RESULTS)/nb_top_twr_NumTrees$(GATE_TOP_TREES)/engine/1_2_yosys.v $(ENGINE_RESULTS)/1_2_yosys.v
 
 clean:
 	rm -rf $(WORK)

@@ -31,6 +31,16 @@ class nb_tests;
       $display("TEST FAILED: cannot read ensemble %s", path);
       $fatal(1, "missing case file");
     end
+    // a build with fewer trees than the case takes its first trees
+    if (model.rows.size() > int'(env.num_rows)) begin
+      nb_ensemble cut = new();
+      foreach (model.rows[i])
+        if (model.rows[i] < 2 * int'(env.num_trees) || model.rows[i] >= RowBias)
+          cut.add(model.rows[i], model.data[i]);
+      $display("%s cut from %0d to %0d rows for %0d trees", name, model.rows.size(),
+               cut.rows.size(), env.num_trees);
+      model = cut;
+    end
     if (model.rows.size() != int'(env.num_rows)) begin
       $display("TEST FAILED: %s has %0d rows, the build needs %0d", path, model.rows.size(),
                env.num_rows);

@@ -17,12 +17,15 @@ module tb_top #(
 
   nb_top_if bus (.clk(clk));
 
+  // a netlist (NB_GATE) is synthesized at NUM_TREES and takes no parameter
 `ifdef NB_TOWER
   nb_top_twr #(
 `else
   nb_top_obj #(
 `endif
+`ifndef NB_GATE
       .NumTrees(NUM_TREES)
+`endif
   ) dut (
       .clk_i         (clk),
       .rst_ni        (bus.rst_n),
