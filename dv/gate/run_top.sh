@@ -16,6 +16,11 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts for the cell models}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+# the sequential cells come from dv/gate/nb_gate_seq_cells.sv
+combinational=()
+for model in "$cells"/*RVT*.v; do
+  [[ $model == *_SEQ_* ]] || combinational+=("$model")
+done
 seed=${GATE_SEED:-1}
 jobs=${GATE_JOBS:-2}
 
@@ -27,7 +32,7 @@ start=$(date +%s)
 if ! /usr/bin/time -v verilator --main --exe --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -O1 --x-assign unique --x-initial unique \
   -GNUM_TREES="$num_trees" -CFLAGS "-O0 -I$root/dv/model" -Mdir "$out/obj" -o sim \
-  -f dv/gate/top_twr.f "${netlists[@]}" "$cells"/*RVT*.v "$cells/empty.v" \
+  -f dv/gate/top_twr.f "${netlists[@]}" "${combinational[@]}" "$cells/empty.v" \
   >"$out/verilate.log" 2>&1; then
   tail -20 "$out/verilate.log"
   echo "gate top: the bench does not verilate, see $out/verilate.log"

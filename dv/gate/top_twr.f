@@ -10,4 +10,5 @@ dv/top/nb_top_if.sv
 dv/top/nb_tb_pkg.sv
 dv/top/tb_top.sv
 dv/gate/nb_gate_macros.sv
+dv/gate/nb_gate_seq_cells.sv
 --top-module tb_top
