@@ -25,7 +25,7 @@ ENGINE_BUILDS := nb_tree $(TOPS)
 # sizes and tests of the gate-level runs
 GATE_TREES := 8
 GATE_TOP_TREES := 4
-GATE_TOP_TESTS := uc3_tower unmapped
+GATE_TOP_TESTS := uc3_tower uc4 unmapped
 
 UNIT ?=
 PARAMS ?=
