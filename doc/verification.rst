@@ -369,6 +369,10 @@ the unit (or the module named in the list) with the fault applied, in
 every run. At most two survivors may be waived, each with its reason.
 Row 25 survived its first run, and ``unit/csr:ext`` was added to kill it,
 before its line was rewritten.
+Row 52, in the restart that ``nb_ttc`` schedules behind a pending run
+start, survived the tests of ``unit/lnk`` in its first run. Its test is
+``unit/resync:hw_sw``, the resync bench of ``nb_csr`` with ``nb_ttc``,
+which makes a resync fall between the run-start resync and the run start.
 
 The outcome of every row in the last ``make mutants`` run is below. For a
 killed row it names the first failing test in the order of the test names.

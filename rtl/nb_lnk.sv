@@ -318,7 +318,9 @@ module nb_lnk
   `NB_ASSERT_INIT(payload_fits, NumLinks * RecordWidth == PayloadWidth)
   `NB_ASSERT_INIT(links_fit_mask, NumLinks <= MaxLinks)
   `NB_ASSERT_KNOWN(tready_known, tready_o)
-  `NB_ASSERT(tready_low_in_reset, !rst_ni |-> tready_o == '0, clk_i, 1'b1)
+  // from the second edge in reset, because a synchronizer that powers up low resets nothing
+  // before the first
+  `NB_ASSERT(tready_low_in_reset, !rst_ni && $past(!rst_ni) |-> tready_o == '0, clk_i, 1'b1)
   `NB_ASSERT(tready_low_first_cycle, rst_ni && !$past(rst_ni) |-> tready_o == '0, clk_i, 1'b1)
   `NB_ASSERT(tready_high_after_first, rst_ni && $past(rst_ni) |-> tready_o == '1, clk_i, 1'b1)
   `NB_ASSERT(enable_needs_ready, enable_i |-> tready_q)

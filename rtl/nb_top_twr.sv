@@ -87,10 +87,12 @@ module nb_top_twr
   assign dec_score_o    = decision.score;
 
   // port rules
-  `NB_ASSERT(
-      quiet_in_reset,
-      !rst_ni |-> lnk_tready_o == '0 && !apb_pready_o && !dec_valid_o && !spy_tvalid_o && !irq_o,
-      clk_i, 1'b1)
+  // The ports are quiet from the first rising edge in reset. The flops behind a synchronizer
+  // that powers up low see no reset edge before that clock, so the check starts one edge later.
+  `NB_ASSERT(quiet_in_reset,
+             !rst_ni && $past(!rst_ni)
+             |-> lnk_tready_o == '0 && !apb_pready_o && !dec_valid_o && !spy_tvalid_o && !irq_o,
+             clk_i, 1'b1)
   `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_valid_o, spy_tvalid_o,
                                          irq_o})
   `NB_ASSERT(decision_known, dec_valid_o |-> !$isunknown({dec_word_o, dec_accept_o, dec_error_o,
