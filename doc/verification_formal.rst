@@ -13,12 +13,14 @@ wrapper's simulation model, described below.
 
 ``make formal`` runs ``formal/run.sh``. It runs every proof,
 ``FORMAL_JOBS`` at a time (all cores by default), each with a limit of
-600 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of the
+1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of the
 properties in Verilator through ``formal/sva.sh``, which builds and runs
 ``FORMAL_JOBS`` at a time as well. It prints one line per proof and one
 for the simulation runs, and fails unless all of them pass. A proof that fails,
 times out or ends undecided counts as a failure, and so does a reach task
-that does not find its trace.
+that does not find its trace. The limit is twice the longest time seen on a
+loaded machine (``nb_core:epoch_obj``, 543 s beside a layout and other
+builds), because every proof shares the cores with the others.
 
 Harnesses
 ---------

@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
