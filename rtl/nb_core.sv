@@ -39,7 +39,7 @@ module nb_core
     input  logic                                          spy_tready_i
 );
 
-  localparam int unsigned NumEngines = NumTrees / 4;
+  localparam int unsigned NumEngines = NumTrees / SlotCycles;
   localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
   localparam int unsigned InFlightCycles = Latency - LatLnk + 1;
   // a copy waits this long after an epoch change, so no event read with the inactive bank is
@@ -49,7 +49,7 @@ module nb_core
   `NB_ASSERT_INIT(hold_covers_flight, EpochHoldCycles + CopyLatency > Latency - LatLnk + 1)
 
   `NB_ASSERT_INIT(trees_multiple_of_four,
-                  (NumTrees % 4 == 0) && (NumTrees >= 4) && (NumTrees <= 128))
+                  (NumTrees % SlotCycles == 0) && (NumTrees >= SlotCycles) && (NumTrees <= 128))
 
   // reset
   logic rst_n;

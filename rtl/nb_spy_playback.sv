@@ -44,7 +44,7 @@ module nb_spy_playback
   logic pb_wait_q;
   spy_index_t pb_index_q;
   spy_count_t pb_left_q;
-  logic [1:0] slot_phase_q;
+  phase_t slot_phase_q;
   logic pb_read;
   logic pb_read_q;
   logic pb_half_q;
@@ -61,8 +61,8 @@ module nb_spy_playback
   logic [DuePtrWidth:0] due_count_q;
 
   // the entry is read in the last cycle of a slot and handed over at the next read
-  assign pb_read   = playing_q && !pb_wait_q && running_i && (slot_phase_q == 2'(SlotCycles - 1));
-  assign present   = pb_read_q && playing_q && slot_start_i && !window_open_i;
+  assign pb_read   = playing_q && !pb_wait_q && running_i && (slot_phase_q == phase_t'(SlotCycles - 1));
+  assign present = pb_read_q && playing_q && slot_start_i && !window_open_i;
   assign play_done = present && (pb_left_q == spy_count_t'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,7 +92,7 @@ module nb_spy_playback
           playing_q <= 1'b0;
         end
       end
-      slot_phase_q <= slot_start_i ? 2'd1 : slot_phase_q + 1'b1;
+      slot_phase_q <= slot_start_i ? phase_t'(1) : slot_phase_q + phase_t'(1);
       pb_read_q    <= pb_read;
       pb_half_q    <= pb_index_q[SpyIndexWidth-1];
     end
