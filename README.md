@@ -75,11 +75,12 @@ script fails if one is missing. `make synth`, `make pnr` and `make gate`
 run outside CI. `make synth` synthesizes the tree engine once and both
 tops at 128 trees around it. `make pnr` runs the flow unit by unit from
 one configuration and one SDC. `nb_tree` at 32 trees is assembled from 8
-hardened tree engines, and `nb_feat` from its hardened sub-blocks, because
-neither fits one flat run on a 24 GB machine. Every other unit is laid out
-flat and whole. `make gate`
-runs the 8-tree netlist of the object build in Icarus (see
-`syn/results.rst`).
+hardened tree engines, because it does not fit one flat run on a 24 GB
+machine. `nb_feat` is set up to be assembled from its sub-blocks in the
+same way, which first needs its sine-table reads split into blocks (see
+the known issues). Every other unit is laid out flat and whole. `make gate` runs the 8-tree netlist of the object build in
+Icarus, and three tests of the top-level testbench on the 4-tree netlist of
+the tower build in Verilator (see `syn/results.rst`).
 
 ## Measured results
 
@@ -90,12 +91,14 @@ runs the 8-tree netlist of the object build in Icarus (see
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +378.6 ps, `nb_top_twr` +466.4 ps) | `make synth`, `make -C syn synth-unit` |
-| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +915.0 / +38.2 ps at WC, +1194.7 / +37.4 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
+| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps), and in `nb_top_obj` at 8 trees (+584.0 ps) | `make synth`, `make -C syn synth-unit` |
+| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +845.0 / +39.8 ps at WC, +1259.0 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
-| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make gate` |
+| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations, on the RTL before the APB requests were registered | `make -C syn pnr-unit UNIT=nb_csr` |
+| Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make -C syn gate-obj` |
+| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | 876 of 880 line points (99.5 %), 1,213 of 1,242 branch points (97.7 %), 16 of 16 cover points | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
@@ -106,34 +109,49 @@ runs the 8-tree netlist of the object build in Icarus (see
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon` and `nb_csr` on
-  the current RTL, and
-  `nb_acc` on an earlier copy before the second model bank. The other
-  units have not been laid out. `nb_tree` at 32 trees needs the engine
-  hardened as a macro and assembled in the stock hierarchical flow, which
-  is not set up, and `nb_feat` (about 125,000 cells) is past what a flat
-  run routes here in a session. See `syn/results.rst`.
+- `make pnr` has laid out LAYOUT_DONE. nb_lnk, `nb_dec`, `nb_mdl`,
+  `nb_tree` and `nb_feat` have not been laid out. `nb_tree` at 32 trees
+  is assembled from 8 tree engines laid out as blocks (power grid and
+  routing up to M5). The set-up was run up to pin placement around the
+  engine's floorplan abstract, and the engine's own block layout (about
+  48,000 cells, several hours and about 14 GB) has not been run. A flat
+  engine run was stopped in global routing, because a flat engine cannot
+  serve as a block. `nb_feat` cannot be built from blocks until
+  `nb_feat_mht` (80,040 cells, almost all of it the eight table reads) is
+  split and the 4,096-bit sine table no longer crosses a block boundary.
+  See `syn/results.rst`.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
   been run. `make synth` keeps the tree engine as its own module.
-- The top-level testbench has not been run on a netlist. `make gate` runs
-  the 8-tree netlist in Icarus from X through reset and through a short
-  event run against the reference model instead (see `syn/results.rst`).
+- The top-level testbench runs on a netlist only in the tower build at 4
+  trees (`top_twr:uc3_tower`, `top_twr:uc4`, `top_twr:unmapped`, by
+  `make -C syn gate-top`). There the three sequential ASAP7 cells are
+  replaced by models written from their liberty functions, because
+  Verilator 5.052 simulates the platform's flop models wrongly once an
+  asynchronous reset has changed. The object build's netlist runs only in
+  the Icarus benches of `make -C syn gate-obj`. `gate-top` with all three
+  tests has not run as one make run (`uc4` ran on the simulator it built).
+- Some top-level tests assume 128 trees. At 4 trees `top_twr:directed`
+  and `top_twr:uc2` fail because the scores cannot reach saturation and a
+  13-row model copies inside the windows meant to abort it. `top_twr:commit_resync` at 4
+  trees ran 15 minutes without ending and was stopped. It was written for
+  the 128-tree copy, which is long enough for its restart to abort it, and
+  the cause at 4 trees was not looked into.
 - Both tops show -1.4 ps of hold slack at BC after synthesis, on a write
   port of the output delay register file, before any hold repair.
 - The top-level testbench stops with a request to adjust the test when a
-  `CTRL`, `MODEL_DATA` or `SPY_CTRL` access completes in the cycle in which
-  the epoch changes and an event is read, because its model would need
-  both banks at once. No test does this.
-- The proofs do not show that the tree engines, `nb_acc` and `nb_dec`
-  select their fields by the bank in the tag, and do not cover the
-  datapath, replayed data or the output register of `nb_dec`. See the
-  formal verification document.
-- A CI run takes 3,296 s on 8 cores, above the half-hour aim. Most of it
-  is `make mutants`, which builds a unit bench once per planted test bug,
-  `make coverage`, which builds and runs every bench again, and the
-  concurrent forms of the proofs in `make formal`.
-- `nb_top_obj` at 8 trees misses setup at WC by 23.0 ps after synthesis,
-  from `apb_pwdata_i` through the `CTRL.RESYNC` strobe of `nb_csr` and the
-  restart logic of `nb_ttc` into the orbit counter
-  (`make -C syn synth-unit UNIT=nb_top_obj PARAMS='NumTrees 8'`). The same
-  endpoint keeps +378.6 ps at 128 trees. The strobe is not yet registered.
+  `SPY_CTRL` command completes in phase 3 of a slot. No test does this.
+- The top-level testbench expects no decision for the event read in the
+  cycle in which a `CTRL.ENABLE` clear completes, while its own alignment
+  model reads that event. No test does this, because the disable of every
+  test lands after the read.
+- The bank-selection proof of `nb_tree` compares the unit with a copy of
+  the same RTL, so its node comparisons, gather and node selects, leaf
+  select and the bus path of the record fields other than the leaves and
+  class tag are checked only in simulation. `nb_acc` is proved at 4 trees
+  only, and replayed events (the captured due vector, prescale counters,
+  word and accept of `nb_dec`) are not part of any proof. See the formal
+  verification document.
+- The gate-level macro models (`dv/gate/nb_gate_macros.sv`) hold the read
+  data of a RAM after a cycle without a read, while the RTL wrapper's model
+  and the macro give unknown data.
+CI_NOTE
