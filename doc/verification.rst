@@ -401,7 +401,6 @@ Row   Unit   Kind      File                    Outcome
 22    spy    data      ``nb_spy_capture.sv``   survives, equivalent (eqy)
 23    ttc    control   ``nb_ttc.sv``           survives, equivalent (eqy)
 24    lnk    data      ``nb_lnk_align.sv``     killed by ``unit/lnk:all_faulty``
-25    csr    control   ``nb_csr.sv``           killed by ``unit/csr:ext``
 26    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
 27    sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
 28    feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
@@ -425,11 +424,15 @@ Row   Unit   Kind      File                    Outcome
 48    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
 49    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
 50    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
+51    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+52    ttc    data      ``nb_ttc.sv``           killed by ``unit/resync:hw_sw``
+53    lnk    control   ``nb_lnk_align.sv``     killed by ``unit/lnk:all_faulty``
 ====  =====  ========  ======================  ========================================
 
-The run reported 45 rows, 41 killed, 4 survivors (one waived, three
-proved equivalent) and no errors, in 39 minutes with two rows at a time
-on an 8-core machine shared with other jobs.
+The run reported 47 rows, 43 killed, 4 survivors (one waived, three
+proved equivalent) and no errors, in 214 s under ``.ci/run``, with the
+tests of each row stopping at its first kill, on an 8-core machine shared
+with a layout.
 
 Test runner
 -----------

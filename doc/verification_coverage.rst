@@ -113,18 +113,24 @@ Results
 -------
 
 The figures below were printed by ``make coverage`` in a run of ``.ci/run``
-from a fresh clone, over every test of ``make test`` (181 instrumented
-tests, all passing).
+from a fresh clone, over every test of ``make test`` (194 instrumented
+tests, all passing), with a layout running on the same machine.
 
 ==============  ==============  ======  ==========================
 Metric          Points hit      Points  Target
 ==============  ==============  ======  ==========================
-Line            876 (99.5 %)    880     90 %
-Branch          1,213 (97.7 %)  1,242   90 %
+Line            909 (91.8 %)    990     90 %
+Branch          1,281 (95.3 %)  1,344   90 %
 Cover point     16              16      all, in any specialization
 ==============  ==============  ======  ==========================
 
-The summary's user figure in that run was 40 of 47, because it counts
-each cover point once per specialization of its module.
+The summary's user figure in that run was 42 of 49, because it counts
+each cover point once per specialization of its module. Line and branch
+points are counted the same way, so a bench that instantiates a module with
+parameters of its own adds a full set of that module's points. The resync
+bench (``unit/resync``) does this for ``nb_csr``, of which it drives only
+the resync path. The same data without the resync bench gives 878 of 886
+line points (99.1 %) and 1,215 of 1,254 branch points (96.9 %), so 73 of
+the 81 line points not hit in this run are in that specialization.
 
 The points not hit are those marked in ``annotated/`` of that run.

@@ -99,10 +99,10 @@ the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make -C syn gate-obj` |
 | Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
-| Line and branch coverage | at least 90 % of points, every cover point hit | 876 of 880 line points (99.5 %), 1,213 of 1,242 branch points (97.7 %), 16 of 16 cover points | `make coverage` |
-| Planted test bugs | every one killed or proved equivalent, at most two waived | 45 rows: 41 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
-| Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 12 of 12 proved, none bounded; both reach checks find their trace within 90 cycles; the concurrent forms pass in 15 of 15 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 3,296 s on 8 cores, above the aim | `.ci/run` (`make ci`) |
+| Line and branch coverage | at least 90 % of points, every cover point hit | 909 of 990 line points (91.8 %), 1,281 of 1,344 branch points (95.3 %), every cover point hit; each module parameterization is counted apart | `make coverage` |
+| Planted test bugs | every one killed or proved equivalent, at most two waived | 47 rows: 43 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
+| Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 16 of 16 proved (8 by PDR, 8 by k-induction), bank selection of `nb_tree`, `nb_acc` and `nb_dec` among them; both reach checks find their trace within 90 cycles; the concurrent forms pass in 23 of 23 simulation runs | `make formal` |
+| CI run time | about 30 minutes | 1,485 s on 8 cores shared with a layout and a synthesis run (lint 23 s, elab 129 s, test 459 s, formal 259 s, mutants 214 s, coverage 401 s) | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -154,4 +154,3 @@ by a test or by reasoning, with its reason.
 - The gate-level macro models (`dv/gate/nb_gate_macros.sv`) hold the read
   data of a RAM after a cycle without a read, while the RTL wrapper's model
   and the macro give unknown data.
-CI_NOTE
