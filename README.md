@@ -109,8 +109,17 @@ the tower build in Verilator (see `syn/results.rst`).
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out LAYOUT_DONE. nb_lnk, `nb_dec`, `nb_mdl`,
-  `nb_tree` and `nb_feat` have not been laid out. `nb_tree` at 32 trees
+- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon` and `nb_acc` on
+  the current RTL, and `nb_csr` on the RTL before its APB requests were
+  registered. The first layout of `nb_spy` stopped in clock tree synthesis:
+  hold repair reached its buffer limit with -37.9 ps left (from -102.7 ps)
+  on the write data of the payload macros, which the unit's input port
+  drives directly, so a port's 40 ps minimum delay meets the macro's
+  50 ps hold time. The payload needs a register in front of the macros.
+  `nb_mdl` writes its shadow macros from its input port (`shd_wdata_i`) in
+  the same way and is expected to meet the same check.
+  `nb_lnk`, `nb_dec`, `nb_mdl`, `nb_tree` and `nb_feat` have not been laid
+  out. `nb_tree` at 32 trees
   is assembled from 8 tree engines laid out as blocks (power grid and
   routing up to M5). The set-up was run up to pin placement around the
   engine's floorplan abstract, and the engine's own block layout (about
