@@ -95,7 +95,7 @@ the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +845.0 / +39.8 ps at WC, +1259.0 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
-| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +416.9 / +36.5 ps at WC, +898.2 / +33.8 ps at BC, 0 violations, on the RTL before the APB requests were registered | `make -C syn pnr-unit UNIT=nb_csr` |
+| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make -C syn gate-obj` |
 | Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
@@ -109,9 +109,8 @@ the tower build in Verilator (see `syn/results.rst`).
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon` and `nb_acc` on
-  the current RTL, and `nb_csr` on the RTL before its APB requests were
-  registered. The first layout of `nb_spy` stopped in clock tree synthesis:
+- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
+  `nb_csr` on the current RTL. The first layout of `nb_spy` stopped in clock tree synthesis:
   hold repair reached its buffer limit with -37.9 ps left (from -102.7 ps)
   on the write data of the payload macros, which the unit's input port
   drives directly, so a port's 40 ps minimum delay meets the macro's
