@@ -97,8 +97,8 @@ the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset, 20 of 20 decisions equal, latency 30 cycles for every event | `make -C syn gate-obj` |
-| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; the event run fails with unknown bits 3:0 of the trigger word in 10 of 20 decisions (see known issues) | `make -C syn gate-obj` |
+| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass on the RTL before the registered APB requests, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | 909 of 990 line points (91.8 %), 1,281 of 1,344 branch points (95.3 %), every cover point hit; each module parameterization is counted apart | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 47 rows: 43 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 16 of 16 proved (8 by PDR, 8 by k-induction), bank selection of `nb_tree`, `nb_acc` and `nb_dec` among them; both reach checks find their trace within 90 cycles; the concurrent forms pass in 23 of 23 simulation runs | `make formal` |
@@ -130,6 +130,13 @@ by a test or by reasoning, with its reason.
   See `syn/results.rst`.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
   been run. `make synth` keeps the tree engine as its own module.
+- `make -C syn gate-obj` fails on the current RTL: the 8-tree object
+  netlist leaves reset from X with every control output known, but in the
+  event run 10 of 20 decisions carry unknown bits 3:0 of the trigger word
+  in Icarus. The same run passed 20 of 20 on the RTL before the registered
+  APB requests of `nb_csr` and the changes merged with them, which pass
+  every RTL test. The cause has not been found, and `make gate` stops there
+  before `gate-top`.
 - The top-level testbench runs on a netlist only in the tower build at 4
   trees (`top_twr:uc3_tower`, `top_twr:uc4`, `top_twr:unmapped`, by
   `make -C syn gate-top`). There the three sequential ASAP7 cells are
@@ -137,7 +144,8 @@ by a test or by reasoning, with its reason.
   Verilator 5.052 simulates the platform's flop models wrongly once an
   asynchronous reset has changed. The object build's netlist runs only in
   the Icarus benches of `make -C syn gate-obj`. `gate-top` with all three
-  tests has not run as one make run (`uc4` ran on the simulator it built).
+  tests has not run as one make run (`uc4` ran on the simulator it built),
+  and it ran on the RTL before the registered APB requests.
 - Some top-level tests assume 128 trees. At 4 trees `top_twr:directed`
   and `top_twr:uc2` fail because the scores cannot reach saturation and a
   13-row model copies inside the windows meant to abort it. `top_twr:commit_resync` at 4
