@@ -110,24 +110,23 @@ Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
 - `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
-  `nb_csr` on the current RTL. The first layout of `nb_spy` stopped in clock tree synthesis:
-  hold repair reached its buffer limit with -37.9 ps left (from -102.7 ps)
-  on the write data of the payload macros, which the unit's input port
-  drives directly, so a port's 40 ps minimum delay meets the macro's
-  50 ps hold time. The payload needs a register in front of the macros.
-  `nb_mdl` writes its shadow macros from its input port (`shd_wdata_i`) in
-  the same way and is expected to meet the same check.
+  `nb_csr` on the current RTL. The first layout of `nb_spy` stopped in
+  clock tree synthesis: hold repair reached its buffer limit with -37.9 ps
+  left (from -102.7 ps) on the write data of the payload macros, which the
+  unit's input port drives directly, so the port's 40 ps minimum delay
+  meets the macro's 50 ps hold time. The payload needs a register in front
+  of the macros. `nb_mdl` writes its shadow macros from its input port
+  (`shd_wdata_i`) in the same way and is likely to fail the same check.
   `nb_lnk`, `nb_dec`, `nb_mdl`, `nb_tree` and `nb_feat` have not been laid
-  out. `nb_tree` at 32 trees
-  is assembled from 8 tree engines laid out as blocks (power grid and
-  routing up to M5). The set-up was run up to pin placement around the
-  engine's floorplan abstract, and the engine's own block layout (about
-  48,000 cells, several hours and about 14 GB) has not been run. A flat
-  engine run was stopped in global routing, because a flat engine cannot
-  serve as a block. `nb_feat` cannot be built from blocks until
-  `nb_feat_mht` (80,040 cells, almost all of it the eight table reads) is
-  split and the 4,096-bit sine table no longer crosses a block boundary.
-  See `syn/results.rst`.
+  out. `nb_tree` at 32 trees is assembled from 8 tree engines laid out as
+  blocks (power grid and routing up to M5). The set-up was run up to pin
+  placement around the engine's floorplan abstract, and the engine's own
+  block layout (about 48,000 cells, several hours and about 14 GB) has not
+  been run. A flat engine run was stopped in global routing, because a
+  flat engine cannot serve as a block. `nb_feat` cannot be built from
+  blocks until `nb_feat_mht` (80,040 cells, almost all of it the eight
+  table reads) is split and the 4,096-bit sine table no longer crosses a
+  block boundary. See `syn/results.rst`.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
   been run. `make synth` keeps the tree engine as its own module.
 - `make -C syn gate-obj` fails on the current RTL: the 8-tree object
@@ -148,10 +147,10 @@ by a test or by reasoning, with its reason.
   and it ran on the RTL before the registered APB requests.
 - Some top-level tests assume 128 trees. At 4 trees `top_twr:directed`
   and `top_twr:uc2` fail because the scores cannot reach saturation and a
-  13-row model copies inside the windows meant to abort it. `top_twr:commit_resync` at 4
-  trees ran 15 minutes without ending and was stopped. It was written for
-  the 128-tree copy, which is long enough for its restart to abort it, and
-  the cause at 4 trees was not looked into.
+  13-row model copies inside the windows meant to abort it.
+  `top_twr:commit_resync` at 4 trees ran 15 minutes without ending and was
+  stopped. It was written for the 128-tree copy, which is long enough for
+  its restart to abort it, and the cause at 4 trees was not looked into.
 - Both tops show -1.4 ps of hold slack at BC after synthesis, on a write
   port of the output delay register file, before any hold repair.
 - The top-level testbench stops with a request to adjust the test when a
