@@ -28,8 +28,6 @@ module nb_feat
     output tag_t                              fv_tag_o
 );
 
-  typedef logic [SineEntries-1:0][SineWidth-1:0] sine_table_t;
-
   // sign-extended value with bit 15 inverted, so unsigned order is signed order
   function automatic feature_t offset_code(logic signed [FeatureWidth-1:0] value);
     return {~value[FeatureWidth-1], value[FeatureWidth-2:0]};
@@ -37,12 +35,16 @@ module nb_feat
 
   if (Build == BuildObject) begin : g_object
 
-    localparam int unsigned PairRanks = 4;
     localparam int unsigned RankedDelay = LatFeatObj - LatSort - 1;
     localparam int unsigned PairLatency = 3;
     localparam int unsigned MhtLatency = SlotCycles + 2;
 
-    sine_table_t sine_table;
+    logic [MhtGroupSize-1:0][SineIndexWidth-1:0] sin_index;
+    logic [MhtGroupSize-1:0][SineIndexWidth-1:0] cos_index;
+    logic [NumSineReads-1:0][SineIndexWidth-1:0] lookup_index;
+    logic [NumSineSlices-1:0][NumSineReads-1:0][SineSliceWidth-1:0] lookup_slice;
+    logic [NumSineReads-1:0][SineWidth-1:0] lookup_data;
+    logic [NumSineSlices-1:0][SineSliceWidth-1:0] read_slice;
 
     object_set_t objects;
     logic [NumObjects-1:0][PtWidth-1:0] object_pt;
@@ -56,8 +58,8 @@ module nb_feat
     ranked_set_t [RankedDelay-1:0] ranked_q;
     // verilator lint_on UNUSEDSIGNAL
 
-    logic [PairRanks-1:0][EtaWidth-1:0] pair_eta;
-    logic [PairRanks-1:0][PhiWidth-1:0] pair_phi;
+    logic [NumPairRanks-1:0][EtaWidth-1:0] pair_eta;
+    logic [NumPairRanks-1:0][PhiWidth-1:0] pair_phi;
     logic pair_valid;
     logic [NumPairs-1:0][PhiWidth-1:0] pair_dphi;
     logic [NumPairs-1:0][FeatureWidth-1:0] pair_dr2;
@@ -74,17 +76,29 @@ module nb_feat
     feature_vec_t fv_d;
     feature_vec_t fv_q;
 
-    // sine table
-    nb_feat_sine u_sine (
-        .clk_i,
-        .rst_ni,
-        .write_i      (sine_we_i),
-        .write_index_i(sine_addr_i),
-        .write_data_i (sine_wdata_i),
-        .read_index_i (sine_raddr_i),
-        .read_data_o  (sine_rdata_o),
-        .table_o      (sine_table)
-    );
+    // sine table, one bit slice of every entry per block
+    assign lookup_index = {cos_index, sin_index};
+
+    for (genvar slice = 0; slice < NumSineSlices; slice++) begin : g_sine
+      nb_feat_sine u_sine (
+          .clk_i,
+          .rst_ni,
+          .write_i       (sine_we_i),
+          .write_index_i (sine_addr_i),
+          .write_data_i  (sine_wdata_i[slice*SineSliceWidth+:SineSliceWidth]),
+          .lookup_index_i(lookup_index),
+          .lookup_data_o (lookup_slice[slice]),
+          .read_index_i  (sine_raddr_i),
+          .read_data_o   (read_slice[slice])
+      );
+
+      for (genvar lookup = 0; lookup < NumSineReads; lookup++) begin : g_lookup
+        assign lookup_data[lookup][slice*SineSliceWidth+:SineSliceWidth] =
+            lookup_slice[slice][lookup];
+      end
+    end
+
+    assign sine_rdata_o = read_slice;
 
     // object unpacking
     for (genvar object = 0; object < NumObjects; object++) begin : g_unpack
@@ -110,14 +124,12 @@ module nb_feat
     end
 
     // pair features of ranks 0 to 3
-    for (genvar rank = 0; rank < PairRanks; rank++) begin : g_pair_in
+    for (genvar rank = 0; rank < NumPairRanks; rank++) begin : g_pair_in
       assign pair_eta[rank] = sort_ranked[rank].eta;
       assign pair_phi[rank] = sort_ranked[rank].phi;
     end
 
-    nb_feat_pair #(
-        .PairRanks(PairRanks)
-    ) u_pair (
+    nb_feat_pair u_pair (
         .clk_i,
         .rst_ni,
         .valid_i(sort_valid),
@@ -137,7 +149,10 @@ module nb_feat
         .pt_i       (object_pt),
         .phi_i      (object_phi),
         .threshold_i(ht_threshold_i),
-        .table_i    (sine_table),
+        .sin_index_o(sin_index),
+        .cos_index_o(cos_index),
+        .sin_i      (lookup_data[MhtGroupSize-1:0]),
+        .cos_i      (lookup_data[NumSineReads-1:MhtGroupSize]),
         .done_o     (mht_done),
         .ht_o       (mht_ht),
         .count_o    (mht_count),
@@ -185,13 +200,13 @@ module nb_feat
     assign fv_tag_o   = tag_q[LatFeatObj-1];
 
     // assertions
-    `NB_ASSERT(SortAligned, sort_valid == valid_q[LatSort-1])
-    `NB_ASSERT(PairAligned, pair_valid == valid_q[LatSort+PairLatency-1])
-    `NB_ASSERT(MhtAligned, mht_done == valid_q[MhtLatency-1])
-    `NB_ASSERT(MhtBesideSort, mht_done == pair_valid)
-    `NB_ASSERT_INIT(PairFitsBudget, LatSort + PairLatency + 1 == LatFeatObj)
-    `NB_ASSERT_INIT(RankedMatchesPair, RankedDelay == PairLatency)
-    `NB_ASSERT_INIT(MhtFitsBudget, MhtLatency + 1 == LatFeatObj)
+    `NB_ASSERT(sort_aligned, sort_valid == valid_q[LatSort-1])
+    `NB_ASSERT(pair_aligned, pair_valid == valid_q[LatSort+PairLatency-1])
+    `NB_ASSERT(mht_aligned, mht_done == valid_q[MhtLatency-1])
+    `NB_ASSERT(mht_beside_sort, mht_done == pair_valid)
+    `NB_ASSERT_INIT(pair_fits_budget, LatSort + PairLatency + 1 == LatFeatObj)
+    `NB_ASSERT_INIT(ranked_matches_pair, RankedDelay == PairLatency)
+    `NB_ASSERT_INIT(mht_fits_budget, MhtLatency + 1 == LatFeatObj)
 
   end else begin : g_tower
 
@@ -203,14 +218,14 @@ module nb_feat
     // no sine table in this build
     assign sine_rdata_o = '0;
 
-    `NB_ASSERT_INIT(NoLatency, LatFeatTwr == 0)
-    `NB_ASSERT_NEVER(NoSineWrite, sine_we_i)
+    `NB_ASSERT_INIT(no_latency, LatFeatTwr == 0)
+    `NB_ASSERT_NEVER(no_sine_write, sine_we_i)
 
   end
 
   // assertions
-  `NB_ASSERT_KNOWN(EvtValidKnown, evt_valid_i)
-  `NB_ASSERT_KNOWN(FvValidKnown, fv_valid_o)
-  `NB_ASSERT(FvKnown, fv_valid_o |-> !$isunknown({fv_o, fv_tag_o}))
+  `NB_ASSERT_KNOWN(evt_valid_known, evt_valid_i)
+  `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_o)
+  `NB_ASSERT(fv_known, fv_valid_o |-> !$isunknown({fv_o, fv_tag_o}))
 
 endmodule

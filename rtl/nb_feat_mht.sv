@@ -3,21 +3,24 @@
 module nb_feat_mht
   import nb_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          valid_i,
-    input  logic        [  NumObjects-1:0][  PtWidth-1:0] pt_i,
-    input  logic        [  NumObjects-1:0][ PhiWidth-1:0] phi_i,
-    input  logic        [     PtWidth-1:0]                threshold_i,
-    input  logic        [ SineEntries-1:0][SineWidth-1:0] table_i,
-    output logic                                          done_o,
-    output logic        [     PtWidth-1:0]                ht_o,
-    output logic        [HtCountWidth-1:0]                count_o,
-    output logic signed [FeatureWidth-1:0]                mht_x_o,
-    output logic signed [FeatureWidth-1:0]                mht_y_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               valid_i,
+    input  logic        [  NumObjects-1:0][       PtWidth-1:0] pt_i,
+    input  logic        [  NumObjects-1:0][      PhiWidth-1:0] phi_i,
+    input  logic        [     PtWidth-1:0]                     threshold_i,
+    output logic        [MhtGroupSize-1:0][SineIndexWidth-1:0] sin_index_o,
+    output logic        [MhtGroupSize-1:0][SineIndexWidth-1:0] cos_index_o,
+    input  logic        [MhtGroupSize-1:0][     SineWidth-1:0] sin_i,
+    input  logic        [MhtGroupSize-1:0][     SineWidth-1:0] cos_i,
+    output logic                                               done_o,
+    output logic        [     PtWidth-1:0]                     ht_o,
+    output logic        [HtCountWidth-1:0]                     count_o,
+    output logic signed [FeatureWidth-1:0]                     mht_x_o,
+    output logic signed [FeatureWidth-1:0]                     mht_y_o
 );
 
-  localparam int unsigned GroupSize = NumObjects / SlotCycles;
+  localparam int unsigned GroupSize = MhtGroupSize;
   localparam int unsigned HeldObjects = NumObjects - GroupSize;
   localparam int unsigned ProductWidth = PtWidth + SineWidth;
   localparam int unsigned TermWidth = ProductWidth - SineWidth;
@@ -34,7 +37,6 @@ module nb_feat_mht
 
   typedef logic [PhiWidth-1:0] phi_t;
   typedef logic [PtWidth-1:0] pt_t;
-  typedef logic [SineWidth-1:0] sine_t;
   typedef logic [TermWidth-1:0] term_t;
   typedef logic signed [MhtSumWidth-1:0] mht_sum_t;
   typedef logic [HtSumWidth-1:0] ht_sum_t;
@@ -69,8 +71,6 @@ module nb_feat_mht
 
   pt_t [GroupSize-1:0] table_pt_q;
   logic [GroupSize-1:0] table_above_q;
-  sine_t [GroupSize-1:0] table_sin_q;
-  sine_t [GroupSize-1:0] table_cos_q;
   logic [GroupSize-1:0] table_sin_neg_q;
   logic [GroupSize-1:0] table_cos_neg_q;
 
@@ -119,7 +119,7 @@ module nb_feat_mht
     end
   end
 
-  // group select and table read
+  // group select and table index
   always_comb begin
     for (int k = 0; k < GroupSize; k++) begin
       read_pt[k]  = pt_i[k];
@@ -140,13 +140,15 @@ module nb_feat_mht
     end
   end
 
+  // the sine slices return the entries registered, in step with the table stage
+  assign sin_index_o = sin_index;
+  assign cos_index_o = cos_index;
+
   // cosine is the sine a quarter turn on, so its sign flips in quadrants 1 and 2
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < GroupSize; k++) begin
       table_pt_q[k]      <= read_above[k] ? read_pt[k] : '0;
       table_above_q[k]   <= read_above[k];
-      table_sin_q[k]     <= table_i[sin_index[k]];
-      table_cos_q[k]     <= table_i[cos_index[k]];
       table_sin_neg_q[k] <= read_phi[k][QuadrantLsb+1];
       table_cos_neg_q[k] <= read_phi[k][QuadrantLsb+1] ^ read_phi[k][QuadrantLsb];
     end
@@ -157,10 +159,8 @@ module nb_feat_mht
     for (int k = 0; k < GroupSize; k++) begin
       term_pt_q[k] <= table_pt_q[k];
       term_above_q[k] <= table_above_q[k];
-      term_x_q[k]     <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(table_cos_q[k]))
-          >> SineWidth);
-      term_y_q[k]     <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(table_sin_q[k]))
-          >> SineWidth);
+      term_x_q[k] <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(cos_i[k])) >> SineWidth);
+      term_y_q[k] <= term_t'((ProductWidth'(table_pt_q[k]) * ProductWidth'(sin_i[k])) >> SineWidth);
       term_x_neg_q[k] <= table_cos_neg_q[k];
       term_y_neg_q[k] <= table_sin_neg_q[k];
     end
@@ -218,12 +218,13 @@ module nb_feat_mht
 
   // assertions
   // the engine reads one group per cycle, so a new event needs the slot to itself
-  `NB_ASSERT_KNOWN(ValidKnown, valid_i)
-  `NB_ASSERT(EventSpacing, valid_i |-> !(|valid_q[SlotCycles-1:1]))
-  `NB_ASSERT(InputsKnown, valid_i |-> !$isunknown({pt_i, phi_i}))
-  `NB_ASSERT(ThresholdKnown, (valid_i || |valid_q[SlotCycles-1:1]) |-> !$isunknown(threshold_i))
-  `NB_ASSERT(ResultKnown, done_o |-> !$isunknown({ht_o, count_o, mht_x_o, mht_y_o}))
-  `NB_ASSERT(CountRange, done_o |-> count_o <= HtCountWidth'(NumObjects))
-  `NB_ASSERT_INIT(GroupsFill, GroupSize * SlotCycles == NumObjects)
+  `NB_ASSERT_KNOWN(valid_known, valid_i)
+  `NB_ASSERT(event_spacing, valid_i |-> !(|valid_q[SlotCycles-1:1]))
+  `NB_ASSERT(inputs_known, valid_i |-> !$isunknown({pt_i, phi_i}))
+  `NB_ASSERT(threshold_known, (valid_i || |valid_q[SlotCycles-1:1]) |-> !$isunknown(threshold_i))
+  `NB_ASSERT(entries_known, (|valid_q[SlotCycles:1]) |-> !$isunknown({sin_i, cos_i}))
+  `NB_ASSERT(result_known, done_o |-> !$isunknown({ht_o, count_o, mht_x_o, mht_y_o}))
+  `NB_ASSERT(count_range, done_o |-> count_o <= HtCountWidth'(NumObjects))
+  `NB_ASSERT_INIT(groups_fill, GroupSize * SlotCycles == NumObjects)
 
 endmodule

@@ -3,17 +3,19 @@
 module nb_feat_sine
   import nb_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     write_i,
-    input  logic [SineIndexWidth-1:0]                write_index_i,
-    input  logic [     SineWidth-1:0]                write_data_i,
-    input  logic [SineIndexWidth-1:0]                read_index_i,
-    output logic [     SineWidth-1:0]                read_data_o,
-    output logic [   SineEntries-1:0][SineWidth-1:0] table_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          write_i,
+    input  logic [SineIndexWidth-1:0]                     write_index_i,
+    input  logic [SineSliceWidth-1:0]                     write_data_i,
+    input  logic [  NumSineReads-1:0][SineIndexWidth-1:0] lookup_index_i,
+    output logic [  NumSineReads-1:0][SineSliceWidth-1:0] lookup_data_o,
+    input  logic [SineIndexWidth-1:0]                     read_index_i,
+    output logic [SineSliceWidth-1:0]                     read_data_o
 );
 
-  logic [SineEntries-1:0][SineWidth-1:0] table_q;
+  logic [ SineEntries-1:0][SineSliceWidth-1:0] table_q;
+  logic [NumSineReads-1:0][SineSliceWidth-1:0] lookup_q;
 
   // entries reset to 0, the reset value of the SINE registers
   for (genvar entry = 0; entry < SineEntries; entry++) begin : g_entry
@@ -26,12 +28,23 @@ module nb_feat_sine
     end
   end
 
-  assign read_data_o = table_q[read_index_i];
-  assign table_o     = table_q;
+  // missing ht lookups
+  // datapath registers carry no reset, the valid pipeline of nb_feat_mht qualifies them
+  always_ff @(posedge clk_i) begin
+    for (int lookup = 0; lookup < NumSineReads; lookup++) begin
+      lookup_q[lookup] <= table_q[lookup_index_i[lookup]];
+    end
+  end
+
+  assign lookup_data_o = lookup_q;
+
+  // register readback
+  assign read_data_o   = table_q[read_index_i];
 
   // assertions
-  `NB_ASSERT_KNOWN(WriteKnown, write_i)
-  `NB_ASSERT(WriteFieldsKnown, write_i |-> !$isunknown({write_index_i, write_data_i}))
-  `NB_ASSERT_INIT(IndexFits, SineEntries == (1 << SineIndexWidth))
+  `NB_ASSERT_KNOWN(write_known, write_i)
+  `NB_ASSERT(write_fields_known, write_i |-> !$isunknown({write_index_i, write_data_i}))
+  `NB_ASSERT_INIT(index_fits, SineEntries == (1 << SineIndexWidth))
+  `NB_ASSERT_INIT(slices_fill, NumSineSlices * SineSliceWidth == SineWidth)
 
 endmodule

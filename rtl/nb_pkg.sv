@@ -98,6 +98,13 @@ package nb_pkg;
   localparam int unsigned HtCountWidth = 5;
   localparam int unsigned Dr2ShiftWidth = 4;
 
+  // feature engine parts
+  localparam int unsigned NumPairRanks = 4;
+  localparam int unsigned MhtGroupSize = NumObjects / SlotCycles;
+  localparam int unsigned NumSineReads = 2 * MhtGroupSize;
+  localparam int unsigned SineSliceWidth = 4;
+  localparam int unsigned NumSineSlices = SineWidth / SineSliceWidth;
+
   typedef logic [FeatureWidth-1:0] feature_t;
   typedef feature_t [NumFeatures-1:0] feature_vec_t;
 
