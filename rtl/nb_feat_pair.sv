@@ -2,15 +2,13 @@
 
 module nb_feat_pair
   import nb_pkg::*;
-#(
-    parameter int unsigned PairRanks = 4
-) (
+(
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       valid_i,
     input  logic [Dr2ShiftWidth-1:0]                   shift_i,
-    input  logic [    PairRanks-1:0][    EtaWidth-1:0] eta_i,
-    input  logic [    PairRanks-1:0][    PhiWidth-1:0] phi_i,
+    input  logic [ NumPairRanks-1:0][    EtaWidth-1:0] eta_i,
+    input  logic [ NumPairRanks-1:0][    PhiWidth-1:0] phi_i,
     output logic                                       valid_o,
     output logic [     NumPairs-1:0][    PhiWidth-1:0] dphi_o,
     output logic [     NumPairs-1:0][FeatureWidth-1:0] dr2_o
@@ -31,7 +29,7 @@ module nb_feat_pair
 
   logic [Latency:1] valid_q;
 
-  deta_t [PairRanks-1:0] eta_wide;
+  deta_t [NumPairRanks-1:0] eta_wide;
   dphi_t [NumPairs-1:0] dphi_d;
   deta_t [NumPairs-1:0] deta_d;
   dphi_t [NumPairs-1:0] dphi_diff_q;
@@ -59,7 +57,7 @@ module nb_feat_pair
   end
 
   // stage 1: differences
-  for (genvar rank = 0; rank < PairRanks; rank++) begin : g_eta
+  for (genvar rank = 0; rank < NumPairRanks; rank++) begin : g_eta
     assign eta_wide[rank] = deta_t'($signed(eta_i[rank]));
   end
 
@@ -124,10 +122,10 @@ module nb_feat_pair
   assign dr2_o   = dr2_out_q;
 
   // assertions
-  `NB_ASSERT_KNOWN(ValidKnown, valid_i)
-  `NB_ASSERT(InputsKnown, valid_i |-> !$isunknown({eta_i, phi_i}))
-  `NB_ASSERT_KNOWN(ShiftKnown, shift_i)
-  `NB_ASSERT(OutputsKnown, valid_o |-> !$isunknown({dphi_o, dr2_o}))
-  `NB_ASSERT_INIT(PairsFit, PairRanks * (PairRanks - 1) == 2 * NumPairs)
+  `NB_ASSERT_KNOWN(valid_known, valid_i)
+  `NB_ASSERT(inputs_known, valid_i |-> !$isunknown({eta_i, phi_i}))
+  `NB_ASSERT_KNOWN(shift_known, shift_i)
+  `NB_ASSERT(outputs_known, valid_o |-> !$isunknown({dphi_o, dr2_o}))
+  `NB_ASSERT_INIT(pairs_fit, NumPairRanks * (NumPairRanks - 1) == 2 * NumPairs)
 
 endmodule
