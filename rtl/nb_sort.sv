@@ -111,13 +111,13 @@ module nb_sort
   assign ranked_o    = ranked_q;
 
   // assertions
-  `NB_ASSERT_KNOWN(InValidKnown, in_valid_i)
-  `NB_ASSERT_KNOWN(OutValidKnown, out_valid_o)
-  `NB_ASSERT(ObjectsKnown, in_valid_i |-> !$isunknown(objects_i))
-  `NB_ASSERT(RankedKnown, out_valid_o |-> !$isunknown(ranked_o))
+  `NB_ASSERT_KNOWN(in_valid_known, in_valid_i)
+  `NB_ASSERT_KNOWN(out_valid_known, out_valid_o)
+  `NB_ASSERT(objects_known, in_valid_i |-> !$isunknown(objects_i))
+  `NB_ASSERT(ranked_known, out_valid_o |-> !$isunknown(ranked_o))
 
   for (genvar position = 0; position < NumRanked; position++) begin : g_assert_rank
-    `NB_ASSERT(SelectOneHot, valid_rank_q |-> $onehot(select_q[position]))
+    `NB_ASSERT(select_onehot, valid_rank_q |-> $onehot(select_q[position]))
   end
 
 `ifndef SYNTHESIS
@@ -126,10 +126,10 @@ module nb_sort
     for (genvar other = 0; other < NumObjects; other++) begin : g_same
       assign same_rank[other] = rank[other] == rank[object];
     end
-    `NB_ASSERT(RankUnique, valid_rank_q |-> $onehot(same_rank))
+    `NB_ASSERT(rank_unique, valid_rank_q |-> $onehot(same_rank))
   end
 `endif
 
-  `NB_ASSERT_INIT(RankedFits, NumRanked <= NumObjects)
+  `NB_ASSERT_INIT(ranked_fits, NumRanked <= NumObjects)
 
 endmodule
