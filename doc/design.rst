@@ -89,7 +89,9 @@ over the 4 cycles of a slot, so the sine table has 8 read ports.
 Feature engine
 --------------
 
-In the object build ``nb_feat`` holds four parts.
+In the object build ``nb_feat`` is built from the parts below. Each part
+takes no parameters, so it can be hardened once and placed as a block in
+the layout of ``nb_feat``, as many times as it is instantiated.
 
 ==================  =======================================================
 Module              Function
@@ -100,11 +102,24 @@ Module              Function
 ``nb_feat_pair``    delta-phi and deltaR squared of the 6 pairs among
                     ranks 0 to 3 (3 stages after the sort)
 ``nb_feat_mht``     HT, object count and missing HT over all 16 objects,
-                    beside the sort (6 stages)
-``nb_feat_sine``    the 256-entry sine table in flops, written from the
-                    ``SINE`` registers, with one read port for register
-                    readback
+                    beside the sort (6 stages), with the sine and cosine
+                    table indices of 4 objects per cycle
+``nb_feat_sine``    bits ``4s+3:4s`` of every sine table entry in flops,
+                    written from the ``SINE`` registers, with the 8 table
+                    lookups of ``nb_feat_mht`` and one read port for
+                    register readback. ``nb_feat`` holds four, one per
+                    slice ``s``
 ==================  =======================================================
+
+The eight lookups of 256 entries are most of the logic of the missing-HT
+path. To keep each part small and the table off the ports between parts,
+the table is cut into four bit slices, and every slice answers all eight
+lookups for its own 4 bits. ``nb_feat_mht`` drives the indices in the
+cycle in which it selects a group of 4 objects, and each slice registers
+its 4 bits of the 8 entries, which is the table stage of the missing-HT
+pipeline. ``nb_feat`` joins the slices into 16-bit entries on their way
+back to the product stage. The sign of each term is decided from the
+quadrant in ``nb_feat_mht`` and does not pass through the slices.
 
 The pair stages are the differences, the squares, and the sum with its
 shift and saturation. The exact sum of the two squares has 25 bits, and
