@@ -76,7 +76,7 @@ module nb_feat
     feature_vec_t fv_d;
     feature_vec_t fv_q;
 
-    // sine table, one bit slice of every entry per block
+    // sine table in bit slices
     assign lookup_index = {cos_index, sin_index};
 
     for (genvar slice = 0; slice < NumSineSlices; slice++) begin : g_sine
