@@ -50,10 +50,16 @@ module nb_mdl
   typedef logic [TailIndexWidth-1:0] tail_index_t;
   typedef logic [WordsPerRow-1:0][WordWidth-1:0] row_words_t;
 
+  typedef struct packed {
+    row_addr_t row;
+    logic [WordIndexWidth-1:0] word;
+  } shadow_addr_t;
+
   `NB_ASSERT_INIT(trees_in_range, (NumTrees >= 1) && (TreeRows <= ShadowTreeRows))
   `NB_ASSERT_INIT(word_is_row_slice, WordsPerRow * WordWidth == RowWidth)
   `NB_ASSERT_INIT(hold_nonzero, EpochHoldCycles >= 1)
   `NB_ASSERT_INIT(two_banks, NumBanks == 2)
+  `NB_ASSERT_INIT(tail_leads_copy, TailRows >= 1)
 
   // row map
   function automatic logic tree_row(row_addr_t row);
@@ -66,6 +72,16 @@ module nb_mdl
 
   function automatic tail_index_t tail_index(row_addr_t row);
     return TailIndexWidth'(row - row_addr_t'(RowBias));
+  endfunction
+
+  // The copy sends the tail rows first. They come from flops, so the first macro read of a copy
+  // is issued from the copy's own registers a few cycles after the start, and the start, which
+  // is decided from input ports, never reaches a macro pin.
+  function automatic row_addr_t copy_row(row_addr_t index);
+    if (index < row_addr_t'(TailRows)) begin
+      return index + row_addr_t'(RowBias);
+    end
+    return index - row_addr_t'(TailRows);
   endfunction
 
   // commit state
@@ -116,16 +132,38 @@ module nb_mdl
   row_words_t [TailRows-1:0] tail_q;
   logic shd_read;
   logic shd_write;
-  logic [WordsPerRow-1:0] shd_macro_write;
+  logic shd_tree_write;
   logic shd_tail_write;
   logic shd_refused;
   logic shd_tree_row;
+  logic shd_tail_row;
   logic shd_row_exists;
   logic shd_read_q;
   logic shd_err_q;
   logic shd_tail_q;
-  logic [WordIndexWidth-1:0] shd_word_q;
   logic [WordWidth-1:0] shd_tail_word_q;
+
+  // macro port register
+  logic copy_read;
+  logic [WordsPerRow-1:0] ram_ce_d;
+  logic [WordsPerRow-1:0] ram_ce_q;
+  logic [WordsPerRow-1:0] ram_we_d;
+  logic [WordsPerRow-1:0] ram_we_q;
+  sram_addr_t ram_addr_d;
+  sram_addr_t ram_addr_q;
+  logic [WordWidth-1:0] ram_wdata_q;
+
+  // word fetched for shadow reads
+  shadow_addr_t shd_addr;
+  logic fetch;
+  logic fetch_held;
+  logic held_valid_q;
+  shadow_addr_t held_addr_q;
+  logic fetch_q;
+  logic [WordIndexWidth-1:0] fetch_word_q;
+  logic fetch_data_q;
+  logic [WordIndexWidth-1:0] fetch_data_word_q;
+  logic [WordWidth-1:0] fetch_buffer_q;
 
   // cycles left before events read with the inactive bank have all left the pipeline
   always_comb begin
@@ -155,8 +193,7 @@ module nb_mdl
   // row issue
   assign issue = start || issue_q;
   assign issue_index = start ? '0 : issue_index_q;
-  assign issue_row = (issue_index < row_addr_t'(TreeRows)) ? issue_index
-      : issue_index - row_addr_t'(TreeRows) + row_addr_t'(RowBias);
+  assign issue_row = copy_row(issue_index);
 
   always_comb begin
     issue_d = issue_q;
@@ -268,37 +305,98 @@ module nb_mdl
   assign shd_read = shd_req_i && !shd_write_i;
   assign shd_write = shd_req_i && shd_write_i;
   assign shd_tree_row = tree_row(shd_row_i);
-  assign shd_row_exists = shd_tree_row || tail_row(shd_row_i);
+  assign shd_tail_row = tail_row(shd_row_i);
+  assign shd_row_exists = shd_tree_row || shd_tail_row;
   assign shd_refused = !shd_row_exists || (shd_write_i ? pending_q : (copying_q || start));
+  assign shd_tree_write = shd_write && !shd_refused && shd_tree_row;
+  assign shd_tail_write = shd_write && !shd_refused && shd_tail_row;
+
+  // The word at the shadow address is fetched as soon as the address settles, because a read
+  // is answered in the cycle after its request and the macro pins only take registered values.
+  // The address is held for a cycle before every read, as MODEL_ADDR is during the setup phase.
+  assign shd_addr = '{row: shd_row_i, word: shd_word_i};
+  assign fetch_held = held_valid_q && (held_addr_q == shd_addr);
+  assign fetch = shd_tree_row && !fetch_held && !copy_read && !shd_tree_write;
+
+  // macro requests of the next cycle
+  assign copy_read = issue_d && (issue_index_d >= row_addr_t'(TailRows));
+
+  always_comb begin
+    for (int unsigned w = 0; w < WordsPerRow; w++) begin
+      ram_ce_d[w] = copy_read || ((fetch || shd_tree_write) && (shd_word_i == WordIndexWidth'(w)));
+      ram_we_d[w] = shd_tree_write && (shd_word_i == WordIndexWidth'(w));
+    end
+    ram_addr_d = copy_read ? SramAddrWidth'(copy_row(issue_index_d)) : shd_row_i[SramAddrWidth-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_ce_q <= '0;
+      ram_we_q <= '0;
+    end else begin
+      ram_ce_q <= ram_ce_d;
+      ram_we_q <= ram_we_d;
+    end
+  end
+
+  // address and write data are only looked at with the enables
+  always_ff @(posedge clk_i) begin
+    if (ram_ce_d != '0) begin
+      ram_addr_q <= ram_addr_d;
+    end
+    if (shd_tree_write) begin
+      ram_wdata_q <= shd_wdata_i;
+    end
+  end
 
   // shadow tree rows, one macro per word
   for (genvar w = 0; w < WordsPerRow; w++) begin : gen_word
-    logic word_hit;
-    logic ce;
-    logic we;
-    sram_addr_t addr;
-
-    assign word_hit = shd_req_i && !shd_refused && shd_tree_row
-        && (shd_word_i == WordIndexWidth'(w));
-    assign ce = issue || word_hit;
-    assign we = !issue && word_hit && shd_write_i;
-    assign shd_macro_write[w] = we;
-    assign addr = issue ? issue_row[SramAddrWidth-1:0] : shd_row_i[SramAddrWidth-1:0];
-
     nb_ram_sp #(
         .Width(WordWidth),
         .Depth(ShadowTreeRows)
     ) u_ram (
         .clk_i,
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(shd_wdata_i),
+        .ce_i   (ram_ce_q[w]),
+        .we_i   (ram_we_q[w]),
+        .addr_i (ram_addr_q),
+        .wdata_i(ram_wdata_q),
         .rdata_o(sram_rdata[w])
     );
   end
 
-  assign shd_tail_write = shd_write && !shd_refused && tail_row(shd_row_i);
+  // fetch tracking, the macro reads in the cycle after the fetch and answers in the next
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q      <= 1'b0;
+      held_addr_q       <= '0;
+      fetch_q           <= 1'b0;
+      fetch_word_q      <= '0;
+      fetch_data_q      <= 1'b0;
+      fetch_data_word_q <= '0;
+    end else begin
+      if (fetch) begin
+        held_valid_q <= 1'b1;
+        held_addr_q  <= shd_addr;
+      end else if (shd_tree_write && fetch_held) begin
+        held_valid_q <= 1'b0;
+      end
+      fetch_q <= fetch;
+      if (fetch) begin
+        fetch_word_q <= shd_word_i;
+      end
+      fetch_data_q <= fetch_q;
+      if (fetch_q) begin
+        fetch_data_word_q <= fetch_word_q;
+      end
+    end
+  end
+
+  // the fetched word is kept for a read that comes later
+  always_ff @(posedge clk_i) begin
+    if (fetch_data_q) begin
+      fetch_buffer_q <= sram_rdata[fetch_data_word_q];
+    end
+  end
 
   // shadow tail rows are model data, written before any commit that uses them
   always_ff @(posedge clk_i) begin
@@ -310,7 +408,6 @@ module nb_mdl
   always_ff @(posedge clk_i) begin
     if (shd_read) begin
       shd_tail_word_q <= tail_q[tail_index(shd_row_i)][shd_word_i];
-      shd_word_q <= shd_word_i;
     end
   end
 
@@ -323,7 +420,7 @@ module nb_mdl
       shd_read_q <= shd_read;
       if (shd_read) begin
         shd_err_q  <= shd_refused;
-        shd_tail_q <= tail_row(shd_row_i);
+        shd_tail_q <= shd_tail_row;
       end
     end
   end
@@ -335,7 +432,13 @@ module nb_mdl
   always_comb begin
     shd_rdata_o = '0;
     if (shd_read_q && !shd_err_q) begin
-      shd_rdata_o = shd_tail_q ? shd_tail_word_q : sram_rdata[shd_word_q];
+      if (shd_tail_q) begin
+        shd_rdata_o = shd_tail_word_q;
+      end else if (fetch_data_q) begin
+        shd_rdata_o = sram_rdata[fetch_data_word_q];
+      end else begin
+        shd_rdata_o = fetch_buffer_q;
+      end
     end
   end
 
@@ -371,39 +474,49 @@ module nb_mdl
   end
 `endif
 
-  `NB_ASSERT_NEVER(AccessDuringCopy, issue && shd_req_i && !shd_refused)
-  `NB_ASSERT_NEVER(ReqDuringRead, shd_req_i && shd_read_q)
-  `NB_ASSERT(CopyingIsPending, copying_q |-> pending_q)
-  `NB_ASSERT_NEVER(ShadowWriteWhilePending,
-                   pending_q && (shd_tail_write || (shd_macro_write != '0)))
+  `NB_ASSERT_NEVER(access_during_copy, issue && shd_req_i && !shd_refused)
+  `NB_ASSERT_NEVER(req_during_read, shd_req_i && shd_read_q)
+  `NB_ASSERT(copying_is_pending, copying_q |-> pending_q)
+  `NB_ASSERT_NEVER(shadow_write_while_pending, pending_q && (shd_tail_write || shd_tree_write))
   `NB_ASSERT(
-      StartInWindow,
+      start_in_window,
       start |-> enable_i && window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
-  `NB_ASSERT(StartAfterEpochHold, start |-> since_epoch_q >= SinceWidth'(EpochHoldCycles))
-  `NB_ASSERT(BusOnlyWhileCopying, wr_valid_q |-> copying_q)
-  `NB_ASSERT(BusNeverActiveBank, wr_valid_q |-> wr_bank_q != bank_q)
-  `NB_ASSERT(BankIsEpochBit, bank_q == epoch_q[0])
-  `NB_ASSERT(BankFlipsWithDone, (bank_q != $past(bank_q)) || (epoch_q != $past(epoch_q)
-                                ) |-> done_q && (epoch_q == $past(epoch_q) + 1'b1))
-  `NB_ASSERT(ValidSetByDone, model_valid_q && !$past(model_valid_q) |-> done_q)
-  `NB_ASSERT_NEVER(DoneWithAbort, done_q && abort_q)
-  `NB_ASSERT(NoBusAfterAbort, abort_q |-> !wr_valid_q)
-  `NB_ASSERT(AbortKeepsPending, abort_q |-> pending_q)
-  `NB_ASSERT(FirstRowAtCopyLatency, $past(start, CopyLatency)
-                                    && copying_q |-> wr_valid_q && (wr_row_q == '0))
-  `NB_ASSERT(RowsInOrder, wr_valid_q && $past(wr_valid_q) |-> (wr_row_q == $past(wr_row_q)
-                          + 1'b1) || (($past(wr_row_q)
-                          == row_addr_t'(TreeRows - 1)) && (wr_row_q == row_addr_t'(RowBias))))
-  `NB_ASSERT(FirstRowZero, wr_valid_q && !$past(wr_valid_q) |-> wr_row_q == '0)
-  `NB_ASSERT(DoneAfterLastRow, done_q |-> $past(wr_valid_q) && ($past(wr_row_q)
-                               == row_addr_t'(RowLast)))
-  `NB_ASSERT_KNOWN(BusValidKnown, wr_valid_q)
-  `NB_ASSERT_KNOWN(BusKnown, wr_valid_q ? {wr_bank_q, wr_row_q} : '0)
-  `NB_ASSERT_KNOWN(StateKnown, {pending_q, copying_q, model_valid_q, bank_q, epoch_q, done_q,
-                                abort_q})
-  `NB_ASSERT_KNOWN(AckKnown, shd_ack_o)
-  `NB_COVER(CoverAbort, abort_q)
-  `NB_COVER(CoverAbortCopying, abort_q && $past(copying_q))
-  `NB_COVER(CoverDone, done_q)
+  `NB_ASSERT(start_after_epoch_hold, start |-> since_epoch_q >= SinceWidth'(EpochHoldCycles))
+  `NB_ASSERT(bus_only_while_copying, wr_valid_q |-> copying_q)
+  `NB_ASSERT(bus_never_active_bank, wr_valid_q |-> wr_bank_q != bank_q)
+  `NB_ASSERT(bank_is_epoch_bit, bank_q == epoch_q[0])
+  `NB_ASSERT(bank_flips_with_done, (bank_q != $past(bank_q)) || (epoch_q != $past(epoch_q)
+                                   ) |-> done_q && (epoch_q == $past(epoch_q) + 1'b1))
+  `NB_ASSERT(valid_set_by_done, model_valid_q && !$past(model_valid_q) |-> done_q)
+  `NB_ASSERT_NEVER(done_with_abort, done_q && abort_q)
+  `NB_ASSERT(no_bus_after_abort, abort_q |-> !wr_valid_q)
+  `NB_ASSERT(abort_keeps_pending, abort_q |-> pending_q)
+  `NB_ASSERT(first_row_at_copy_latency,
+             $past(start, CopyLatency)
+             && copying_q |-> wr_valid_q && (wr_row_q == row_addr_t'(RowBias)))
+  `NB_ASSERT(rows_in_order, wr_valid_q && $past(wr_valid_q) |-> (wr_row_q == $past(wr_row_q)
+                            + 1'b1) || (($past(wr_row_q)
+                            == row_addr_t'(RowLast)) && (wr_row_q == '0)))
+  `NB_ASSERT(first_row_is_tail, wr_valid_q && !$past(wr_valid_q)
+                                |-> wr_row_q == row_addr_t'(RowBias))
+  `NB_ASSERT(done_after_last_row, done_q |-> $past(wr_valid_q) && ($past(wr_row_q)
+                                  == row_addr_t'(TreeRows - 1)))
+  `NB_ASSERT_NEVER(start_while_issuing, start && issue_q)
+  `NB_ASSERT_NEVER(copy_read_with_write, copy_read && shd_tree_write)
+  `NB_ASSERT(copy_read_is_tree_row, ram_ce_q == '1 |-> issue_q && !tail_row(issue_row))
+  `NB_ASSERT_ONEHOT0(one_port_request, {copy_read, fetch, shd_tree_write})
+  `NB_ASSERT(read_word_fetched, shd_read && !shd_refused && shd_tree_row |-> fetch_held)
+  `NB_ASSERT(macro_write_follows_request, ram_we_q != '0 |-> $past(shd_tree_write))
+  `NB_ASSERT_KNOWN(macro_enables_known, {ram_ce_q, ram_we_q})
+  `NB_ASSERT_KNOWN(bus_valid_known, wr_valid_q)
+  `NB_ASSERT_KNOWN(bus_known, wr_valid_q ? {wr_bank_q, wr_row_q} : '0)
+  `NB_ASSERT_KNOWN(state_known, {pending_q, copying_q, model_valid_q, bank_q, epoch_q, done_q,
+                                 abort_q, held_valid_q, fetch_q, fetch_data_q})
+  `NB_ASSERT_KNOWN(ack_known, shd_ack_o)
+  `NB_COVER(cover_abort, abort_q)
+  `NB_COVER(cover_abort_copying, abort_q && $past(copying_q))
+  `NB_COVER(cover_done, done_q)
+  `NB_COVER(cover_read_from_macro, shd_read_q && !shd_err_q && !shd_tail_q && fetch_data_q)
+  `NB_COVER(cover_read_from_buffer, shd_read_q && !shd_err_q && !shd_tail_q && !fetch_data_q)
 
 endmodule

@@ -123,13 +123,14 @@ module tb_mdl
   int unsigned aborts_seen;
   int unsigned starts;
 
+  // copy order: the tail rows, then the tree rows
   function automatic int unsigned seq_row(int unsigned i);
-    return (i < TreeRows) ? i : RowBias + i - TreeRows;
+    return (i < TailRows) ? RowBias + i : i - TailRows;
   endfunction
 
   function automatic int row_slot(int unsigned row);
-    if (row < TreeRows) return row;
-    if (row >= RowBias && row <= RowLast) return TreeRows + row - RowBias;
+    if (row < TreeRows) return TailRows + row;
+    if (row >= RowBias && row <= RowLast) return row - RowBias;
     return -1;
   endfunction
 
@@ -303,12 +304,14 @@ module tb_mdl
     shd_req = 0;
   endtask
 
+  // the address is set one cycle ahead of the request, as MODEL_ADDR is in the setup phase
   task automatic shadow_read(int unsigned row, int unsigned word, output logic [31:0] data,
                              output bit err);
+    shd_row  = row_addr_t'(row);
+    shd_word = WordIndexWidth'(word);
+    tick();
     shd_req   = 1;
     shd_write = 0;
-    shd_row   = row_addr_t'(row);
-    shd_word  = WordIndexWidth'(word);
     @(negedge clk);
     shd_req = 0;
     @(posedge clk);
@@ -515,7 +518,7 @@ module tb_mdl
       begin
         wait (copying);
         tick(CopyCycles - 1);
-        check(model_wr.valid && model_wr.row == row_addr_t'(RowLast), "last row on the bus");
+        check(model_wr.valid && model_wr.row == row_addr_t'(TreeRows - 1), "last row on the bus");
         commit_req = 1;
         tick();
         commit_req = 0;
@@ -830,6 +833,126 @@ module tb_mdl
     check(abort_count == '1, "abort count saturates");
   endtask
 
+  // reads at the closest spacing of the register port, answered from the macro in the cycle of
+  // the fetch or from the fetched word later
+  task automatic test_shadow_readback();
+    bit err;
+    logic [31:0] data;
+    int unsigned state = 32'h2545_f491;
+    int unsigned row;
+    int unsigned word;
+    load_model(12);
+    // the word written two cycles before, with the address held
+    shadow_write(TestRow, 2, 32'h1111_2222, err);
+    shadow_read(TestRow, 2, data, err);
+    check(!err && data == 32'h1111_2222, "read of the word just written");
+    // the next word, as the register port advances the address after a write
+    shadow_write(TestRow, 3, 32'h3333_4444, err);
+    shadow_read(TestRow, 4, data, err);
+    check(!err && data == mirror[row_slot(TestRow)][4], "read of the next word after a write");
+    // the same word again, from the fetched word
+    tick(3);
+    shadow_read(TestRow, 4, data, err);
+    check(!err && data == mirror[row_slot(TestRow)][4], "second read of one word");
+    // a write to another word between the fetch and the read
+    shadow_write(0, 4, 32'h5555_6666, err);
+    shd_row  = row_addr_t'(TestRow);
+    shd_word = 4;
+    shadow_read(TestRow, 4, data, err);
+    check(!err && data == mirror[row_slot(TestRow)][4], "read after a write elsewhere");
+    // random accesses, each read two cycles after the access before it
+    for (int k = 0; k < 3000; k++) begin
+      state = state * 1103515245 + 12345;
+      case (state[31:29])
+        0, 1: row = 0;
+        2: row = TreeRows - 1;
+        3: row = 1;
+        4: row = RowBias + state[20:18] % TailRows;
+        default: row = state[27:20] % TreeRows;
+      endcase
+      word = state[3:0] % 3;
+      if (state[12]) begin
+        shadow_write(row, word, {state[15:0], 16'(k)}, err);
+        check(!err, "random write accepted");
+      end else begin
+        shadow_read(row, word, data, err);
+        check(!err && data == mirror[row_slot(row)][word], "random read");
+      end
+      if (state[13]) tick(1 + state[9:8]);
+    end
+  endtask
+
+  // a write in the cycle of the commit request, and one two cycles before it, reach the bus
+  task automatic test_commit_after_write();
+    bit err;
+    logic [31:0] data;
+    longint request_cycle;
+    load_model(13);
+    gap(40);
+    shd_req = 1;
+    shd_write = 1;
+    shd_row = 0;
+    shd_word = 7;
+    shd_wdata = 32'h7777_0001;
+    commit_req = 1;
+    request_cycle = cycle + 1;
+    tick();
+    shd_req = 0;
+    commit_req = 0;
+    window(320);
+    gap(4);
+    check(dones == 1 && start_cycle == request_cycle + 1, "copy starts in the first pending cycle");
+    check(mirror[row_slot(0)][7] == 32'h7777_0001, "write accepted");
+    gap(40);
+    shadow_write(0, 0, 32'h7777_0002, err);
+    tick();
+    request_commit();
+    window(320);
+    gap(4);
+    check(dones == 2 && !err, "second commit");
+    // the bus rows were compared with the shadow in every cycle
+    shadow_read(0, 0, data, err);
+    check(!err && data == 32'h7777_0002, "shadow kept");
+  endtask
+
+  // a read in the first cycle after the copy, of an address set during the copy or one cycle
+  // before the read
+  task automatic test_read_after_copy();
+    for (int k = 0; k < 2; k++) begin
+      load_model(14 + k);
+      request_commit();
+      gap(30);
+      fork
+        window(320);
+        begin
+          wait (copying);
+          tick(3);
+          if (k == 0) begin
+            shd_row  = row_addr_t'(TestRow);
+            shd_word = 5;
+          end
+          wait (model_wr.valid && model_wr.row == row_addr_t'(TreeRows - 1));
+          // the cycle of the last row
+          @(negedge clk);
+          if (k == 1) begin
+            shd_row  = row_addr_t'(TreeRows - 1);
+            shd_word = 9;
+          end
+          @(negedge clk);
+          shd_req   = 1;
+          shd_write = 0;
+          check(done && !copying, "request in the cycle after the last row");
+          @(negedge clk);
+          shd_req = 0;
+          check(shd_ack && !shd_err, "read after the copy accepted");
+          check(shd_rdata == mirror[row_slot(shd_row)][shd_word], "read after the copy");
+        end
+      join
+      gap(4);
+      check(dones == k + 1 && aborts_seen == 0, "copy done");
+    end
+  endtask
+
   // watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -860,6 +983,9 @@ module tb_mdl
       "reset_copy": test_reset_copy();
       "holdoff": test_holdoff();
       "abort_saturate": test_abort_saturate();
+      "shadow_readback": test_shadow_readback();
+      "commit_after_write": test_commit_after_write();
+      "read_after_copy": test_read_after_copy();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");

@@ -16,3 +16,6 @@ UNIT_TESTS += unit/mdl:holdoff
 UNIT_TESTS += unit/mdl:abort_saturate
 UNIT_TESTS += unit/mdl:abort_retry_xinit:+verilator+rand+reset+2,+verilator+seed+9
 UNIT_TESTS += unit/mdl:restart_copy_xinit:+verilator+rand+reset+2,+verilator+seed+21
+UNIT_TESTS += unit/mdl:shadow_readback
+UNIT_TESTS += unit/mdl:commit_after_write
+UNIT_TESTS += unit/mdl:read_after_copy

@@ -14,3 +14,6 @@ UNIT_TESTS += unit/mdl4:epoch_wrap
 UNIT_TESTS += unit/mdl4:reset_copy
 UNIT_TESTS += unit/mdl4:holdoff
 UNIT_TESTS += unit/mdl4:abort_saturate
+UNIT_TESTS += unit/mdl4:shadow_readback
+UNIT_TESTS += unit/mdl4:commit_after_write
+UNIT_TESTS += unit/mdl4:read_after_copy
