@@ -87,6 +87,15 @@ module nb_spy
   spy_addr_t read_addr;
   logic read_half;
 
+  // ring write register
+  logic payload_clk;
+  logic [SpyHalves-1:0] payload_we_q;
+  spy_addr_t payload_addr_q;
+  payload_t payload_wdata_q;
+  logic [SpyHalves-1:0] decision_we_q;
+  spy_addr_t decision_addr_q;
+  spy_word_t [SpyWords-1:0] decision_wdata_q;
+
   nb_spy_regs u_regs (
       .clk_i,
       .rst_ni,
@@ -200,6 +209,41 @@ module nb_spy
 
   assign done_o = done_q;
 
+  // ring write register
+  // Captured payloads and decision words are written one cycle after they arrive, from flops
+  // placed beside the macros, so no input port reaches a macro pin.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_we_q  <= '0;
+      decision_we_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < SpyHalves; h++) begin
+        payload_we_q[h]  <= payload_we && (payload_index[SpyIndexWidth-1] == 1'(h));
+        decision_we_q[h] <= decision_we && (decision_index[SpyIndexWidth-1] == 1'(h));
+      end
+    end
+  end
+
+  nb_clk_gate u_payload_gate (
+      .clk_i,
+      .en_i     (payload_we),
+      .test_en_i(1'b0),
+      .clk_o    (payload_clk)
+  );
+
+  // data and addresses are only looked at with the write enables
+  always_ff @(posedge payload_clk) begin
+    payload_addr_q  <= payload_index[SpyMacroAddrWidth-1:0];
+    payload_wdata_q <= evt_payload_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decision_we) begin
+      decision_addr_q  <= decision_index[SpyMacroAddrWidth-1:0];
+      decision_wdata_q <= decision_wdata;
+    end
+  end
+
   // ring storage, capture and readout never run together
   assign read_addr = reading ? read_index[SpyMacroAddrWidth-1:0] :
       play_index[SpyMacroAddrWidth-1:0];
@@ -207,13 +251,11 @@ module nb_spy
 
   for (genvar h = 0; h < SpyHalves; h++) begin : gen_half
     for (genvar b = 0; b < SpyBanks; b++) begin : gen_bank
-      logic we;
       logic ce;
       spy_addr_t addr;
 
-      assign we   = payload_we && (payload_index[SpyIndexWidth-1] == 1'(h));
-      assign ce   = we || ((read_half == 1'(h)) && (read_payload[b] || play_read));
-      assign addr = we ? payload_index[SpyMacroAddrWidth-1:0] : read_addr;
+      assign ce   = payload_we_q[h] || ((read_half == 1'(h)) && (read_payload[b] || play_read));
+      assign addr = payload_we_q[h] ? payload_addr_q : read_addr;
 
       nb_ram_sp #(
           .Width(SpyBankWidth),
@@ -221,21 +263,19 @@ module nb_spy
       ) u_payload (
           .clk_i,
           .ce_i   (ce),
-          .we_i   (we),
+          .we_i   (payload_we_q[h]),
           .addr_i (addr),
-          .wdata_i(evt_payload_i[b*SpyBankWidth+:SpyBankWidth]),
+          .wdata_i(payload_wdata_q[b*SpyBankWidth+:SpyBankWidth]),
           .rdata_o(payload_rdata[b][h])
       );
     end
 
     for (genvar w = 0; w < SpyWords; w++) begin : gen_word
-      logic we;
       logic ce;
       spy_addr_t addr;
 
-      assign we   = decision_we && (decision_index[SpyIndexWidth-1] == 1'(h));
-      assign ce   = we || ((read_half == 1'(h)) && (read_decision || play_read));
-      assign addr = we ? decision_index[SpyMacroAddrWidth-1:0] : read_addr;
+      assign ce   = decision_we_q[h] || ((read_half == 1'(h)) && (read_decision || play_read));
+      assign addr = decision_we_q[h] ? decision_addr_q : read_addr;
 
       nb_ram_sp #(
           .Width(SpyWordWidth),
@@ -243,25 +283,34 @@ module nb_spy
       ) u_decision (
           .clk_i,
           .ce_i   (ce),
-          .we_i   (we),
+          .we_i   (decision_we_q[h]),
           .addr_i (addr),
-          .wdata_i(decision_wdata[w]),
+          .wdata_i(decision_wdata_q[w]),
           .rdata_o(decision_rdata[w][h])
       );
     end
   end
 
   // checks
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
-  `NB_ASSERT(ReadOnlyStopped, reading || playing |-> stopped)
-  `NB_ASSERT_NEVER(ReadAndPlay, reading && playing)
-  `NB_ASSERT_NEVER(
-      WriteWhileRead,
-      (payload_we || decision_we) && ((read_payload != '0) || read_decision || play_read))
-  `NB_ASSERT_ONEHOT0(OneReadChunk, {read_payload, read_decision})
-  `NB_ASSERT_KNOWN(ControlKnown, {pb_active_o, pb_valid_o, pb_due_valid_o, playing_o, stopped_o,
-                                  done_o, capturing, stopped, reading})
-  // verilator lint_on SYNCASYNCNET
+`ifndef SYNTHESIS
+  logic ring_write;
+  logic ring_read;
+
+  assign ring_write = (payload_we_q != '0) || (decision_we_q != '0);
+  assign ring_read  = (read_payload != '0) || read_decision || play_read;
+`endif
+
+  `NB_ASSERT(read_only_stopped, reading || playing |-> stopped)
+  `NB_ASSERT_NEVER(read_and_play, reading && playing)
+  `NB_ASSERT_NEVER(write_while_read, ring_write && ring_read)
+  `NB_ASSERT_ONEHOT0(one_read_chunk, {read_payload, read_decision})
+  `NB_ASSERT_ONEHOT0(one_payload_half, payload_we_q)
+  `NB_ASSERT_ONEHOT0(one_decision_half, decision_we_q)
+  `NB_ASSERT(payload_write_follows_capture, (payload_we_q != '0) == $past(payload_we))
+  `NB_ASSERT(decision_write_follows_capture, (decision_we_q != '0) == $past(decision_we))
+  `NB_ASSERT_NEVER(stopped_with_write, stopped && ring_write)
+  `NB_ASSERT_KNOWN(control_known, {pb_active_o, pb_valid_o, pb_due_valid_o, playing_o, stopped_o,
+                                   done_o, capturing, stopped, reading})
+  `NB_ASSERT_KNOWN(write_enables_known, {payload_we_q, decision_we_q})
 
 endmodule

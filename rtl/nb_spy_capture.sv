@@ -191,20 +191,17 @@ module nb_spy_capture
   assign first_o = first_q;
 
   // checks
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
-  `NB_ASSERT(CountBound, count_q <= spy_count_t'(SpyEntries))
-  `NB_ASSERT(DecisionForMark, mark_q[MarkStages-1] |-> dec_i.valid)
-  `NB_ASSERT(CaptureIsLive, captured |-> !evt_tag_i.playback && evt_valid_i)
-  `NB_ASSERT(CaptureOnlyArmed, captured |-> (state_q == CaptureRun) || (state_q == CaptureDrain))
-  `NB_ASSERT(StoppedEmpty, state_q == CaptureStopped |-> marks_empty)
-  `NB_ASSERT(DrainedPulse, drained_q |-> state_q == CaptureStopped)
-  `NB_ASSERT(DecisionFollowsPayload, wr_index_q - dec_index_q == spy_index_t'($countones(mark_q)))
-  `NB_ASSERT(CommittedSet, commit_done_i && !arm_i |=> committed_q)
-  `NB_ASSERT(CommittedCleared, arm_i |=> !committed_q)
-  `NB_ASSERT_KNOWN(StateKnown, {state_q, read_mark_q, mark_q, drained_q, committed_q})
-  `NB_COVER(CoverWrap, captured && (count_q == spy_count_t'(SpyEntries)))
-  `NB_COVER(CoverArmAtCommit, arm_i && commit_done_i)
-  // verilator lint_on SYNCASYNCNET
+  `NB_ASSERT(count_bound, count_q <= spy_count_t'(SpyEntries))
+  `NB_ASSERT(decision_for_mark, mark_q[MarkStages-1] |-> dec_i.valid)
+  `NB_ASSERT(capture_is_live, captured |-> !evt_tag_i.playback && evt_valid_i)
+  `NB_ASSERT(capture_only_armed, captured |-> (state_q == CaptureRun) || (state_q == CaptureDrain))
+  `NB_ASSERT(stopped_empty, state_q == CaptureStopped |-> marks_empty)
+  `NB_ASSERT(drained_pulse, drained_q |-> state_q == CaptureStopped)
+  `NB_ASSERT(decision_follows_payload, wr_index_q - dec_index_q == spy_index_t'($countones(mark_q)))
+  `NB_ASSERT(committed_set, commit_done_i && !arm_i |=> committed_q)
+  `NB_ASSERT(committed_cleared, arm_i |=> !committed_q)
+  `NB_ASSERT_KNOWN(state_known, {state_q, read_mark_q, mark_q, drained_q, committed_q})
+  `NB_COVER(cover_wrap, captured && (count_q == spy_count_t'(SpyEntries)))
+  `NB_COVER(cover_arm_at_commit, arm_i && commit_done_i)
 
 endmodule

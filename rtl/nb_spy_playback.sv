@@ -41,12 +41,18 @@ module nb_spy_playback
       (PlaybackDueDelay >= 2) && ((PlaybackDueDelay + SlotCycles - 1) / SlotCycles < DueSlots))
 
   logic playing_q;
+  logic playing_d;
   logic pb_wait_q;
+  logic pb_wait_d;
   spy_index_t pb_index_q;
+  spy_index_t pb_index_d;
   spy_count_t pb_left_q;
+  spy_count_t pb_left_d;
   phase_t slot_phase_q;
-  logic pb_read;
+  phase_t slot_phase_d;
+  logic pb_read_d;
   logic pb_read_q;
+  logic pb_data_q;
   logic pb_half_q;
   logic present;
   // the replayed entry takes only its causes and link errors from the third word
@@ -61,9 +67,40 @@ module nb_spy_playback
   logic [DuePtrWidth:0] due_count_q;
 
   // the entry is read in the last cycle of a slot and handed over at the next read
-  assign pb_read   = playing_q && !pb_wait_q && running_i && (slot_phase_q == phase_t'(SlotCycles - 1));
-  assign present = pb_read_q && playing_q && slot_start_i && !window_open_i;
+  assign present   = pb_data_q && playing_q && slot_start_i && !window_open_i;
   assign play_done = present && (pb_left_q == spy_count_t'(1));
+
+  always_comb begin
+    playing_d  = playing_q;
+    pb_wait_d  = pb_wait_q;
+    pb_index_d = pb_index_q;
+    pb_left_d  = pb_left_q;
+    if (play_i) begin
+      playing_d  = 1'b1;
+      pb_wait_d  = 1'b1;
+      pb_index_d = first_i + start_i;
+      pb_left_d  = len_i;
+    end else begin
+      if (slot_start_i) begin
+        pb_wait_d = 1'b0;
+      end
+      if (present) begin
+        pb_index_d = pb_index_q + 1'b1;
+        pb_left_d  = pb_left_q - 1'b1;
+      end
+      if (play_done) begin
+        playing_d = 1'b0;
+      end
+    end
+  end
+
+  assign slot_phase_d = slot_start_i ? phase_t'(1) : slot_phase_q + phase_t'(1);
+
+  // The read strobe is registered because it drives the macro enables. It is decided one cycle
+  // ahead, so it sees running_i one cycle early, which changes nothing because the run starts
+  // and the slots restart together.
+  assign pb_read_d = playing_d && !pb_wait_d && running_i
+      && (slot_phase_d == phase_t'(SlotCycles - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,34 +110,23 @@ module nb_spy_playback
       pb_left_q    <= '0;
       slot_phase_q <= '0;
       pb_read_q    <= 1'b0;
+      pb_data_q    <= 1'b0;
       pb_half_q    <= 1'b0;
     end else begin
-      if (play_i) begin
-        playing_q  <= 1'b1;
-        pb_wait_q  <= 1'b1;
-        pb_index_q <= first_i + start_i;
-        pb_left_q  <= len_i;
-      end else begin
-        if (slot_start_i) begin
-          pb_wait_q <= 1'b0;
-        end
-        if (present) begin
-          pb_index_q <= pb_index_q + 1'b1;
-          pb_left_q  <= pb_left_q - 1'b1;
-        end
-        if (play_done) begin
-          playing_q <= 1'b0;
-        end
-      end
-      slot_phase_q <= slot_start_i ? phase_t'(1) : slot_phase_q + phase_t'(1);
-      pb_read_q    <= pb_read;
+      playing_q    <= playing_d;
+      pb_wait_q    <= pb_wait_d;
+      pb_index_q   <= pb_index_d;
+      pb_left_q    <= pb_left_d;
+      slot_phase_q <= slot_phase_d;
+      pb_read_q    <= pb_read_d;
+      pb_data_q    <= pb_read_q;
       pb_half_q    <= pb_index_q[SpyIndexWidth-1];
     end
   end
 
   assign playing_o = playing_q;
   assign index_o = pb_index_q;
-  assign read_o = pb_read;
+  assign read_o = pb_read_q;
   assign done_o = play_done;
   assign pb_valid_o = present;
 
@@ -144,18 +170,18 @@ module nb_spy_playback
   assign pb_due_o = due_fifo_q[due_rd_ptr_q];
 
   // checks
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
-  `NB_ASSERT(PresentInSlot, pb_valid_o |-> playing_q && slot_start_i && !window_open_i && $past
-                            (pb_read))
-  `NB_ASSERT(DueFifoBound, due_count_q <= (DuePtrWidth + 1)'(DueSlots))
-  `NB_ASSERT(DuePopNonEmpty, pb_due_valid_o |-> due_count_q != '0)
-  `NB_ASSERT(DueCountMatches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
-  `NB_ASSERT(PlayingHasEntries, playing_q |-> pb_left_q != '0)
-  `NB_ASSERT_KNOWN(StateKnown, {playing_q, pb_wait_q, pb_read_q, slot_phase_q, due_line_q})
-  `NB_ASSERT(PlaybackKnown, pb_valid_o |-> !$isunknown({pb_payload_o, pb_cause_o, pb_link_err_o}))
-  `NB_ASSERT(DueKnown, pb_due_valid_o |-> !$isunknown(pb_due_o))
-  `NB_COVER(CoverSkip, pb_read_q && playing_q && slot_start_i && window_open_i)
-  // verilator lint_on SYNCASYNCNET
+  `NB_ASSERT(present_in_slot, pb_valid_o |-> playing_q && slot_start_i && !window_open_i && $past
+                              (pb_read_q))
+  `NB_ASSERT(read_in_last_phase,
+             pb_read_q |-> playing_q && !pb_wait_q && (slot_phase_q == phase_t'(SlotCycles - 1)))
+  `NB_ASSERT(due_fifo_bound, due_count_q <= (DuePtrWidth + 1)'(DueSlots))
+  `NB_ASSERT(due_pop_non_empty, pb_due_valid_o |-> due_count_q != '0)
+  `NB_ASSERT(due_count_matches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
+  `NB_ASSERT(playing_has_entries, playing_q |-> pb_left_q != '0)
+  `NB_ASSERT_KNOWN(state_known, {playing_q, pb_wait_q, pb_read_q, pb_data_q, slot_phase_q,
+                                 due_line_q})
+  `NB_ASSERT(playback_known, pb_valid_o |-> !$isunknown({pb_payload_o, pb_cause_o, pb_link_err_o}))
+  `NB_ASSERT(due_known, pb_due_valid_o |-> !$isunknown(pb_due_o))
+  `NB_COVER(cover_skip, pb_data_q && playing_q && slot_start_i && window_open_i)
 
 endmodule

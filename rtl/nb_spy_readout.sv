@@ -204,22 +204,19 @@ module nb_spy_readout
   assign done_o = read_done;
 
   // checks
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
-  `NB_ASSERT(StreamHold, spy_tvalid_o && !spy_tready_i |=> spy_tvalid_o)
-  `NB_ASSERT(StreamStable, spy_tvalid_o && !spy_tready_i |=> $stable(spy_tdata_o) && $stable
-                           (spy_tlast_o))
-  `NB_ASSERT_KNOWN(StreamValidKnown, spy_tvalid_o)
-  `NB_ASSERT(StreamKnown, spy_tvalid_o |-> !$isunknown({spy_tdata_o, spy_tlast_o}))
-  `NB_ASSERT(StreamOnlyReading, spy_tvalid_o |-> reading_q)
-  `NB_ASSERT(ChunkFifoBound, fifo_count_q <= ChunkCountWidth'(ChunkSlots))
-  `NB_ASSERT_NEVER(ChunkFifoOverflow,
+  `NB_ASSERT(stream_hold, spy_tvalid_o && !spy_tready_i |=> spy_tvalid_o)
+  `NB_ASSERT(stream_stable, spy_tvalid_o && !spy_tready_i |=> $stable(spy_tdata_o) && $stable
+                            (spy_tlast_o))
+  `NB_ASSERT_KNOWN(stream_valid_known, spy_tvalid_o)
+  `NB_ASSERT(stream_known, spy_tvalid_o |-> !$isunknown({spy_tdata_o, spy_tlast_o}))
+  `NB_ASSERT(stream_only_reading, spy_tvalid_o |-> reading_q)
+  `NB_ASSERT(chunk_fifo_bound, fifo_count_q <= ChunkCountWidth'(ChunkSlots))
+  `NB_ASSERT_NEVER(chunk_fifo_overflow,
                    issue_q && !pop && (fifo_count_q == ChunkCountWidth'(ChunkSlots)))
-  `NB_ASSERT_NEVER(ChunkFifoUnderflow, pop && (fifo_count_q == '0))
-  `NB_ASSERT(IssueOnlyReading, rd_issue |-> reading_q && !read_i)
-  `NB_ASSERT(EntriesLeftOrdered, reading_q |-> rd_left_q <= out_left_q)
-  `NB_ASSERT_KNOWN(StateKnown, {reading_q, issue_q, fifo_count_q, beat_q})
-  `NB_COVER(CoverBackpressure, spy_tvalid_o && !spy_tready_i)
-  // verilator lint_on SYNCASYNCNET
+  `NB_ASSERT_NEVER(chunk_fifo_underflow, pop && (fifo_count_q == '0))
+  `NB_ASSERT(issue_only_reading, rd_issue |-> reading_q && !read_i)
+  `NB_ASSERT(entries_left_ordered, reading_q |-> rd_left_q <= out_left_q)
+  `NB_ASSERT_KNOWN(state_known, {reading_q, issue_q, fifo_count_q, beat_q})
+  `NB_COVER(cover_backpressure, spy_tvalid_o && !spy_tready_i)
 
 endmodule

@@ -168,15 +168,12 @@ module nb_spy_regs
   assign len_o = len_q;
 
   // checks
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
-  `NB_ASSERT_ONEHOT0(OneCommand, {arm_o, stop_o, read_o, play_o})
-  `NB_ASSERT_NEVER(ArmWhileBusy, arm_o && busy)
-  `NB_ASSERT(ReadWhenStopped, read_o || play_o |-> stopped_i && !busy && (len_q != '0))
-  `NB_ASSERT(PlayWhenRunning, play_o |-> running_i)
-  `NB_ASSERT(LenInRange, (len_q != '0) |-> len_q <= spy_count_t'(SpyEntries))
-  `NB_ASSERT(RegKnown, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))
-  `NB_ASSERT_KNOWN(CommandKnown, {arm_o, stop_o, read_o, play_o})
-  // verilator lint_on SYNCASYNCNET
+  `NB_ASSERT_ONEHOT0(one_command, {arm_o, stop_o, read_o, play_o})
+  `NB_ASSERT_NEVER(arm_while_busy, arm_o && busy)
+  `NB_ASSERT(read_when_stopped, read_o || play_o |-> stopped_i && !busy && (len_q != '0))
+  `NB_ASSERT(play_when_running, play_o |-> running_i)
+  `NB_ASSERT(len_in_range, (len_q != '0) |-> len_q <= spy_count_t'(SpyEntries))
+  `NB_ASSERT(reg_known, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))
+  `NB_ASSERT_KNOWN(command_known, {arm_o, stop_o, read_o, play_o})
 
 endmodule

@@ -117,6 +117,7 @@ module tb_spy;
   int               acc_data;
   bit               acc_err;
   int               acc_rdata;
+  int               acc_cycle = -1;
 
   // readout sink
   int               tready_percent = 100;
@@ -142,6 +143,7 @@ module tb_spy;
   int               done_until = -1;
   int               dones_seen = 0;
   int               stops_seen = 0;
+  int               stopped_cycle = -1;
 
   function automatic void fail(string msg);
     errors++;
@@ -342,6 +344,7 @@ module tb_spy;
     bound = (mdl.last_decision > mdl.stop_cycle ? mdl.last_decision : mdl.stop_cycle) + 3;
     if (stopped) begin
       stops_seen++;
+      stopped_cycle = cur;
       checks++;
       if (mdl.state != ModelDrain) fail("stopped pulse without a stop");
       if (cur <= mdl.last_decision) fail("stopped before the last decision was written");
@@ -379,6 +382,7 @@ module tb_spy;
       check_eq($sformatf("reg_rdata at %h", acc_addr), reg_rdata, rdata);
       acc_err   = reg_err;
       acc_rdata = reg_rdata;
+      acc_cycle = cur;
       if (acc_write && !err) begin
         armed_now = (acc_addr == AddrCtrl) && ((acc_data & CtrlArm) != 0);
         mdl.apply_write(acc_addr, acc_data, cur);
@@ -511,6 +515,7 @@ module tb_spy;
       "reset_readout": test_reset_readout();
       "committed": test_committed();
       "committed_arm": test_committed_arm();
+      "command_at_stop": test_command_at_stop();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

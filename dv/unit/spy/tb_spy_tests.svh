@@ -426,3 +426,32 @@ task automatic test_committed_arm();
   read_range(0, 8, 100);
   check_eq("done pulses", dones_seen, 2);
 endtask
+
+// READ and PLAY in the first cycle that shows the ring stopped, for the newest entries, whose
+// decision words reach the ring last
+task automatic test_command_at_stop();
+  start_run();
+  error_percent = 10;
+  for (int k = 0; k < 2; k++) begin
+    int command = (k == 0) ? CtrlRead : CtrlPlay;
+    access (1'b1, AddrCtrl, CtrlArm);
+    run_events(20 + k);
+    // stop in a read cycle, so the newest decision is still in flight
+    while ((cur + 1 - slot_base) % SlotCycles != 0) step();
+    access (1'b1, AddrCtrl, CtrlStop);
+    access (1'b1, AddrStart, mdl.count - 2 + k);
+    access (1'b1, AddrLen, 2 - k);
+    acc_err = 1'b1;
+    while (acc_err) begin
+      check_eq("stopped before the last decision", mdl.state, ModelDrain);
+      access (1'b1, AddrCtrl, command);
+    end
+    check_eq("command in the first stopped cycle", acc_cycle, stopped_cycle);
+    if (k == 0) wait_readout();
+    else wait_playback();
+  end
+  check_eq("entries replayed", pb_entries, 1);
+  check_eq("beats", beats_seen, 2 * BeatsPerEntry);
+  check_eq("stopped pulses", stops_seen, 2);
+  check_eq("done pulses", dones_seen, 2);
+endtask

@@ -8,3 +8,4 @@ UNIT_TESTS += unit/spy:refusals
 UNIT_TESTS += unit/spy:reset_readout
 UNIT_TESTS += unit/spy:committed
 UNIT_TESTS += unit/spy:committed_arm
+UNIT_TESTS += unit/spy:command_at_stop
