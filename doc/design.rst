@@ -206,7 +206,11 @@ Model store
 
 The shadow tree rows are held in 16 ``fakeram7_256x32`` macros, one per
 32-bit word of a row, so an APB write touches one macro and the commit
-reads all 16 at once. The 5 tail rows are flops. The active model is not a
+reads all 16 at once. The 5 tail rows are flops. Every macro pin is
+driven from a register in ``nb_mdl`` (enables, address and write data),
+loaded one cycle ahead of the macro access, so no input port of the unit
+reaches a macro pin. A shadow write reaches its macro in the cycle after
+its request. The active model is not a
 central store: each consumer holds its own rows in two banks and captures
 them from the registered model write bus (``nb_tree`` the tree rows,
 ``nb_acc`` the biases, ``nb_dec`` the cuts), into the bank that the bus
@@ -226,7 +230,12 @@ an early decision ``L - 2`` cycles later, two cycles before the first row
 of the next copy can reach the bus.
 
 The copy is a two-stage pipeline, a shadow read and then the bus
-register, issuing one row per cycle in row order. The engine tracks the
+register, issuing one row per cycle: the tail rows 256 to 260 first and
+then the tree rows from 0 up. The tail rows come from flops, so the first
+macro read of a copy is issued 5 cycles after the start, from the copy's
+own row counter. The start depends on the window, enable, restart and
+playback inputs in its own cycle, and sending a tree row first would
+have put those inputs on the macro enables. The engine tracks the
 window that was open with the commit pending. The window ends when it
 closes, when it runs straight into the next one, in the cycle of the
 restart pulse from ``nb_ttc``, or when ``CTRL.ENABLE`` falls. A commit
@@ -235,6 +244,18 @@ cycle, so no later row reaches the bus. The row already on the bus is
 harmless because it writes the inactive bank. The pointer, the epoch and
 the model valid bit change only in the cycle after the last row, never on
 an abort.
+
+A ``MODEL_DATA`` read is answered in the cycle after its first access
+cycle, which leaves no time to register the request before the macro.
+``nb_mdl`` therefore fetches the word at the shadow address as soon as
+the address has held for one cycle, and again after a write to that
+word, whenever the macros are not busy with the copy or a write. The
+answer is taken from the macro output when the fetch was made in the
+access cycle, and from a 32-bit register after that. ``nb_csr`` drives
+the shadow address from ``MODEL_ADDR``, which changes only when an access
+completes, so the APB setup phase gives the fetch its cycle. A copy keeps
+the macros busy only while reads are refused. An assertion checks that
+every accepted read of a tree row finds its word fetched.
 
 Spy and monitors
 ----------------
@@ -253,22 +274,29 @@ Module                Function
 ====================  ======================================================
 
 The spy writes each captured event's payload into 4 banks of
-``fakeram7_256x256`` at the read, all 1,024 bits in one cycle, and writes
+``fakeram7_256x256`` after the read, all 1,024 bits in one cycle, and writes
 the decision, due vector, crossing, causes and link error bits into 3
 columns of ``fakeram7_256x32`` when the decision leaves ``nb_dec``. The
 causes and link error bits travel to that point in a short delay line
 inside the spy, and a 1-bit line marks which decisions belong to
-captured events. Each macro has one port. Writes and reads never meet on
-it, because readout and playback start only after capture has stopped
-and its last decision has been written.
+captured events. Each macro has one port. Payloads and decision words are
+written from a register beside the macros, one cycle after they arrive at
+the spy, so no input port reaches a macro pin. The payload register (1,024
+bits) is clocked through a clock gate only in capture cycles. Writes and
+reads never meet on a macro, because readout and playback start only
+after capture has stopped, which is two cycles after the last decision
+arrives and one cycle after it is written.
 
 Of the event tag the spy uses only the causes, the link error bits and
 the playback bit. The stored epoch is the decision's, and no bank bit is
 stored, since a replayed event is stamped with the current epoch and bank
 by ``nb_lnk`` at its read. For playback the spy reads the next entry in
 the last cycle of each slot and presents it to ``nb_lnk`` in the read
-cycle, and hands the stored due vector to ``nb_dec`` through a small FIFO
-when the replayed event's scores arrive.
+cycle. The read strobe is a register decided one cycle ahead, so it
+samples ``running_i`` a cycle early, which is harmless because a run
+starts in the read cycle of its first slot. The stored due vector is
+handed to ``nb_dec`` through a small FIFO when the replayed event's
+scores arrive.
 
 The committed bit is set by the completion pulse of the commit engine and
 cleared by an accepted ``ARM``. When both fall in one cycle the bit is

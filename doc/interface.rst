@@ -475,9 +475,9 @@ Software writes the shadow model through ``MODEL_ADDR`` and
 ``MODEL_DATA``. The pipeline reads an active model, which has two banks.
 Every event is evaluated wholly by one bank, chosen when the event is
 read. A commit copies the shadow into the other bank, the inactive one,
-one row per cycle, rows 0 to ``2 NUM_TREES - 1`` and then 256 to 260
-(261 rows at 128 trees), and then makes it the active bank. The active
-bank is never written. Only whole words are written to the shadow. A
+one row per cycle, the 5 tail rows and the ``2 NUM_TREES`` tree rows (261
+rows at 128 trees), and then makes it the active bank. The order of the
+rows is not visible at the ports. The active bank is never written. Only whole words are written to the shadow. A
 write with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and
 changes nothing.
 
