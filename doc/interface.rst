@@ -519,7 +519,7 @@ commit made pending only after the last cycle, or whose last row was
 written in it, does not abort.
 On an abort any copy stops at once, ``COMMIT_ABORT`` is set,
 ``ABORT_COUNT`` increments (saturating) and the commit stays pending. The
-next window copies again from row 0. A window too short for the copy
+next window copies every row again. A window too short for the copy
 therefore ends in an abort. An abort leaves the active bank and the epoch
 as they were, so events read during or after an aborted copy are
 evaluated normally. A write of 1 to ``CTRL.COMMIT`` while a commit is

@@ -588,7 +588,7 @@ module tb_mdl
     window(320);
     gap(8);
     check(dones == 1 && aborts_seen == 1 && model_valid && bank == 1, "retry after the enable");
-    check(rows_seen == rows_before + RowCount, "full copy from row 0");
+    check(rows_seen == rows_before + RowCount, "full copy again");
     // disable in the cycle of the last row: abort
     load_model(27);
     gap(30);
@@ -630,7 +630,7 @@ module tb_mdl
     gap(30);
     window(320);
     gap(8);
-    check(dones == 1 && rows_seen == rows_before + RowCount, "next window completes from row 0");
+    check(dones == 1 && rows_seen == rows_before + RowCount, "next window copies every row");
     // the new numbering opens a window at the restart: the copy starts again in the next cycle
     load_model(31);
     gap(30);
