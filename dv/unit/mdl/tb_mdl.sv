@@ -854,6 +854,13 @@ module tb_mdl
     tick(3);
     shadow_read(TestRow, 4, data, err);
     check(!err && data == mirror[row_slot(TestRow)][4], "second read of one word");
+    // a write to the word already fetched, with the address held through it
+    shd_row  = row_addr_t'(TestRow);
+    shd_word = 6;
+    tick(4);
+    shadow_write(TestRow, 6, 32'h6666_7777, err);
+    shadow_read(TestRow, 6, data, err);
+    check(!err && data == 32'h6666_7777, "read of a fetched word after its write");
     // a write to another word between the fetch and the read
     shadow_write(0, 4, 32'h5555_6666, err);
     shd_row  = row_addr_t'(TestRow);
