@@ -80,9 +80,9 @@ typedef enum int {
 typedef struct {
   bit                   valid;
   bit [TbLinkWidth-1:0] data;
-  bit [1:0]  beat;
-  bit [11:0] crossing;
-  bit        last;
+  bit [1:0]             beat;
+  bit [11:0]            crossing;
+  bit                   last;
 } beat_t;
 
 typedef struct {
@@ -168,10 +168,10 @@ endclass
 
 // expected snapshot registers, from the model at the window end
 class nb_mon_snapshot;
-  longint  slot;
-  longint  change;
-  int      window_orbits;
-  int      value[bit [11:0]];
+  longint slot;
+  longint change;
+  int     window_orbits;
+  int     value[bit      [11:0]];
 endclass
 
 // one model, as rows in commit order

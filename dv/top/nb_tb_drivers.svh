@@ -1,21 +1,21 @@
 class nb_apb_txn;
-  bit        write;
-  bit [11:0] addr;
-  bit [31:0] data;
-  bit [3:0]  strb;
-  bit [31:0] rdata;
-  bit        err;
-  bit        done;
-  int        waits;
-  longint    start_cycle;
-  longint    done_cycle;
+  bit            write;
+  bit     [11:0] addr;
+  bit     [31:0] data;
+  bit     [ 3:0] strb;
+  bit     [31:0] rdata;
+  bit            err;
+  bit            done;
+  int            waits;
+  longint        start_cycle;
+  longint        done_cycle;
   // a copy ran in the first access cycle of a transfer with wait states
-  bit        copy_at_access;
+  bit            copy_at_access;
 endclass
 
 class nb_apb_driver;
   virtual nb_top_if bus;
-  nb_apb_txn        queue[$];
+  nb_apb_txn        queue   [$];
   nb_apb_txn        current;
   int               state;
   int               waits;
@@ -34,7 +34,7 @@ class nb_apb_driver;
   function void reset();
     queue.delete();
     current = null;
-    state = Idle;
+    state   = Idle;
   endfunction
 
   function void push(nb_apb_txn txn);
@@ -75,7 +75,7 @@ class nb_apb_driver;
   endfunction
 
   // returns the transfer that completed in this cycle, if any
-  function nb_apb_txn sample(longint cycle);
+  function nb_apb_txn sample (longint cycle);
     nb_apb_txn txn;
     if (state != Access) return null;
     if (bus.pready !== 1'b1) begin
@@ -101,9 +101,9 @@ class nb_link_driver;
   nb_rng            rng;
 
   function new(virtual nb_top_if bus, int link, nb_rng rng);
-    this.bus = bus;
+    this.bus  = bus;
     this.link = link;
-    this.rng = rng;
+    this.rng  = rng;
   endfunction
 
   function void reset();
@@ -125,9 +125,9 @@ class nb_link_driver;
     end
     if (beat.valid) begin
       bus.lnk_tvalid[link] = 1'b1;
-      bus.lnk_tdata[link] = beat.data;
-      bus.lnk_tuser[link] = {beat.beat, beat.crossing};
-      bus.lnk_tlast[link] = beat.last;
+      bus.lnk_tdata[link]  = beat.data;
+      bus.lnk_tuser[link]  = {beat.beat, beat.crossing};
+      bus.lnk_tlast[link]  = beat.last;
     end else begin
       bus.lnk_tvalid[link] = 1'b0;
       for (int w = 0; w < TbLinkWidth / 32; w++) bus.lnk_tdata[link][32*w+:32] = rng.word();

@@ -10,123 +10,123 @@ typedef struct {
 } commit_state_t;
 
 class nb_env;
-  virtual nb_top_if bus;
-  int unsigned      num_trees;
-  int unsigned      num_rows;
-  nb_rng            rng;
-  nb_apb_driver     apb;
-  nb_link_driver    links[TbLinks];
-  nb_resync_driver  resync;
-  nb_dec_monitor    decisions;
-  nb_scoreboard     board;
+  virtual nb_top_if          bus;
+  int unsigned               num_trees;
+  int unsigned               num_rows;
+  nb_rng                     rng;
+  nb_apb_driver              apb;
+  nb_link_driver             links                  [TbLinks];
+  nb_resync_driver           resync;
+  nb_dec_monitor             decisions;
+  nb_scoreboard              board;
 
-  longint           cycle;
-  int               errors;
-  int               max_errors;
-  bit               verbose;
-  int               checks;
-  longint           watchdog;
+  longint                    cycle;
+  int                        errors;
+  int                        max_errors;
+  bit                        verbose;
+  int                        checks;
+  longint                    watchdog;
 
   // reset
-  longint           reset_release;
-  bit               in_reset;
-  longint           ready_cycle;
-  bit               reset_probe;
+  longint                    reset_release;
+  bit                        in_reset;
+  longint                    ready_cycle;
+  bit                        reset_probe;
 
   // register mirror
-  int               orbit_len;
-  int               resync_delay;
-  int               out_delay;
-  bit [3:0]         link_en;
-  int               quiet_start;
-  int               quiet_len;
-  bit               enabled;
-  int               model_row;
-  int               model_word;
-  bit [7:0]         cause_seen;
-  bit [7:0]         int_enable;
+  int                        orbit_len;
+  int                        resync_delay;
+  int                        out_delay;
+  bit               [   3:0] link_en;
+  int                        quiet_start;
+  int                        quiet_len;
+  bit                        enabled;
+  int                        model_row;
+  int                        model_word;
+  bit               [   7:0] cause_seen;
+  bit               [   7:0] int_enable;
 
   // slots and crossings, mirrored from the alignment model
-  bit               run_known;
-  bit               running;
-  longint           base;
-  longint           restart_slot;
-  bit               window_prev;
+  bit                        run_known;
+  bit                        running;
+  longint                    base;
+  longint                    restart_slot;
+  bit                        window_prev;
 
   // alignment model inputs of this cycle and its read
-  beat_t            link_beats[TbLinks];
-  bit               align_enable;
-  bit               resync_now;
-  longint           model_base;
-  bit               align_read;
-  bit               align_event;
-  longint           align_slot;
-  int               align_crossing;
-  bit               align_restart;
-  bit               align_window;
-  int               align_cause;
-  int               align_link_err;
-  bit [1023:0]      align_payload;
-  longint           align_last_beat;
+  beat_t                     link_beats             [TbLinks];
+  bit                        align_enable;
+  bit                        resync_now;
+  longint                    model_base;
+  bit                        align_read;
+  bit                        align_event;
+  longint                    align_slot;
+  int                        align_crossing;
+  bit                        align_restart;
+  bit                        align_window;
+  int                        align_cause;
+  int                        align_link_err;
+  bit               [1023:0] align_payload;
+  longint                    align_last_beat;
 
   // commit
-  commit_state_t    commit;
-  bit               model_valid;
+  commit_state_t             commit;
+  bit                        model_valid;
 
   // upstream
-  int               lead[4];
-  longint           lead_switch_slot[4];
-  int               lead_after[4];
-  longint           clean_from_slot;
-  int               errored_late;
-  bit [3:0]         send_links;
-  longint           first_slot;
-  longint           last_slot;
-  longint           next_plan_slot;
-  longint           upstream_restarts[$];
-  fault_e           faults[longint];
-  bit [1023:0]      crafted[longint];
-  bit               intrude[longint];
-  int               pt_range;
-  int               tie_percent;
-  int               sent_events;
+  int                        lead                   [      4];
+  longint                    lead_switch_slot       [      4];
+  int                        lead_after             [      4];
+  longint                    clean_from_slot;
+  int                        errored_late;
+  bit               [   3:0] send_links;
+  longint                    first_slot;
+  longint                    last_slot;
+  longint                    next_plan_slot;
+  longint                    upstream_restarts      [      $];
+  fault_e                    faults[longint];
+  bit               [1023:0] crafted[longint];
+  bit                        intrude[longint];
+  int                        pt_range;
+  int                        tie_percent;
+  int                        sent_events;
 
   // statistics
-  int               events_read;
-  int               errored_read;
-  int               total_events;
-  int               total_errored;
-  int               cause_count[6];
-  int               errored_slots[longint];
+  int                        events_read;
+  int                        errored_read;
+  int                        total_events;
+  int                        total_errored;
+  int                        cause_count            [      6];
+  int                        errored_slots[longint];
 
   // spy
-  nb_rng            spy_rng;
-  int               spy_ready_percent;
-  bit               spy_capturing;
-  bit               spy_stop_on_error;
-  bit               spy_stopped;
-  spy_entry_t       spy_ring[$];
-  int               spy_total;
-  int               spy_start;
-  int               spy_len;
-  bit               spy_reading;
-  spy_beat_t        spy_beats[$];
-  int               spy_beats_checked;
-  bit               spy_hold;
-  bit [63:0]        spy_hold_data;
-  bit               spy_hold_last;
-  bit               play_active;
-  longint           play_first_slot;
-  spy_entry_t       play_queue[$];
-  longint           play_end_cycle;
-  int               replay_changed;
+  nb_rng                     spy_rng;
+  int                        spy_ready_percent;
+  bit                        spy_capturing;
+  bit                        spy_stop_on_error;
+  bit                        spy_stopped;
+  spy_entry_t                spy_ring               [      $];
+  int                        spy_total;
+  int                        spy_start;
+  int                        spy_len;
+  bit                        spy_reading;
+  spy_beat_t                 spy_beats              [      $];
+  int                        spy_beats_checked;
+  bit                        spy_hold;
+  bit               [  63:0] spy_hold_data;
+  bit                        spy_hold_last;
+  bit                        play_active;
+  longint                    play_first_slot;
+  spy_entry_t                play_queue             [      $];
+  longint                    play_end_cycle;
+  int                        replay_changed;
 
   // monitor windows as the reader sees them
-  int               mon_window;
-  int               mon_length;
-  int               mon_orbits;
-  nb_mon_snapshot   mon_snaps[$];
-  int               mon_cause_next;
+  int                        mon_window;
+  int                        mon_length;
+  int                        mon_orbits;
+  nb_mon_snapshot            mon_snaps              [      $];
+  int                        mon_cause_next;
 
   function new(virtual nb_top_if bus, int unsigned num_trees);
     longint unsigned seed;
@@ -177,8 +177,9 @@ class nb_env;
   endfunction
 
   function void finish();
-    $display("checks %0d, decisions %0d, accepted %0d, trigger word bits %0d, errored %0d, errors %0d",
-             checks, board.decisions, board.accepted, board.word_bits, board.errored, errors);
+    $display(
+        "checks %0d, decisions %0d, accepted %0d, trigger word bits %0d, errored %0d, errors %0d",
+        checks, board.decisions, board.accepted, board.word_bits, board.errored, errors);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "test failed");
@@ -212,9 +213,9 @@ class nb_env;
     model_valid = 0;
     nba_init(TbLinks, TbLinkWidth);
     align_enable = 0;
-    resync_now = 0;
-    model_base = -1;
-    align_read = 0;
+    resync_now   = 0;
+    model_base   = -1;
+    align_read   = 0;
     board.reset();
     apb.reset();
     resync.reset();
@@ -266,7 +267,7 @@ class nb_env;
       end
       drive();
       #1;
-      sample();
+      sample ();
     end
   endtask
 
@@ -286,7 +287,7 @@ class nb_env;
     rise = resync.drive(cycle);
     if (in_reset) return;
     if (rise) resync_event(cycle);
-    link_beats = beats;
+    link_beats   = beats;
     align_enable = enabled;
   endfunction
 
@@ -300,7 +301,7 @@ class nb_env;
     bus.pstrb = '1;
   endfunction
 
-  function void sample();
+  function void sample ();
     nb_apb_txn txn;
     // every sample follows a rising edge, so the in-reset checks start at the first edge in reset
     if (in_reset) begin
@@ -316,8 +317,7 @@ class nb_env;
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     txn = apb.sample(cycle);
-    if (txn != null && read_cycle() && (commit_ends_now() && commit_access(txn) ||
-                                        spy_command(txn))) begin
+    if (txn != null && read_cycle() && read_first(txn)) begin
       // The event read in this cycle is stamped with the state before the access, so it is read
       // first, with the old bank. The access then sees the commit done.
       access_after_read(txn);
@@ -345,6 +345,11 @@ class nb_env;
 
   function bit spy_command(nb_apb_txn txn);
     return txn.write && txn.addr == RegSpyCtrl && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0;
+  endfunction
+
+  // accesses that act after the read of their completion cycle
+  function bit read_first(nb_apb_txn txn);
+    return commit_ends_now() && commit_access(txn) || spy_command(txn);
   endfunction
 
   // a resync written here is given to the read of this cycle, as in every other cycle
@@ -402,7 +407,8 @@ class nb_env;
   function bit mapped(bit [11:0] addr);
     if (addr[1:0] != 0) return 0;
     if (TbBuild == BuildTower && (addr inside {RegHtThreshold, RegDr2Shift} ||
-                                  (addr >= RegSine && addr < RegSine + 1024))) return 0;
+                                  (addr >= RegSine && addr < RegSine + 1024)))
+      return 0;
     if (addr <= RegDr2Shift || addr inside {RegIntCause, RegIntEnable}) return 1;
     if (addr >= RegEpoch && addr <= RegModelData) return 1;
     if (addr >= RegLinkStatus && addr < RegLinkStatus + 4 * TbLinks) return 1;
@@ -426,7 +432,8 @@ class nb_env;
     end
     if (txn.write && timing_register(txn.addr) && enabled) return 1;
     if (txn.write && txn.addr == RegOrbitLen && (txn.data[12:0] < OrbitLenMin ||
-                                                 txn.data[12:0] > OrbitLenMax)) return 1;
+                                                 txn.data[12:0] > OrbitLenMax))
+      return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
     if (txn.write && txn.addr == RegResyncDelay && txn.data[7:0] < ResyncDelayMin) return 1;
     if (txn.write && txn.addr == RegSpyCtrl) begin
@@ -441,14 +448,19 @@ class nb_env;
   function void apb_done(nb_apb_txn txn);
     bit refuse;
     refuse = expect_refusal(txn);
-    check(txn.waits == (!txn.write && txn.addr == RegModelData ? 1 : 0),
-          $sformatf("%s 0x%03h took %0d wait states", txn.write ? "write" : "read", txn.addr,
-                    txn.waits));
-    if (!txn.write && txn.err) check(txn.rdata == 0, $sformatf("refused read of 0x%03h gave 0x%08h",
-                                                               txn.addr, txn.rdata));
-    check(txn.err == refuse, $sformatf("%s 0x%03h data 0x%08h strb %h: pslverr %0d, expected %0d",
-                                       txn.write ? "write" : "read", txn.addr, txn.data, txn.strb,
-                                       txn.err, refuse));
+    check(txn.waits == (!txn.write && txn.addr == RegModelData ? 1 : 0), $sformatf(
+          "%s 0x%03h took %0d wait states", txn.write ? "write" : "read", txn.addr, txn.waits));
+    if (!txn.write && txn.err)
+      check(txn.rdata == 0, $sformatf("refused read of 0x%03h gave 0x%08h", txn.addr, txn.rdata));
+    check(txn.err == refuse, $sformatf(
+          "%s 0x%03h data 0x%08h strb %h: pslverr %0d, expected %0d",
+          txn.write ? "write" : "read",
+          txn.addr,
+          txn.data,
+          txn.strb,
+          txn.err,
+          refuse
+          ));
     if (txn.err || refuse) return;
     if (txn.addr == RegModelData) begin
       model_word++;
@@ -477,7 +489,7 @@ class nb_env;
       RegQuietLen: quiet_len = txn.data[12:0];
       RegModelAddr: begin
         model_word = txn.data[3:0];
-        model_row = txn.data[12:4];
+        model_row  = txn.data[12:4];
       end
       RegIntCause: cause_seen &= ~txn.data[7:0];
       RegIntEnable: int_enable = txn.data[7:0];
@@ -486,7 +498,7 @@ class nb_env;
       RegSpyLen: spy_len = txn.data[9:0];
       RegSpyCtrl: spy_control(txn);
       RegLinkStatus, RegLinkStatus + 4, RegLinkStatus + 8, RegLinkStatus + 12:
-        nba_status_clear(int'(txn.addr - RegLinkStatus) / 4, int'(txn.data[4:0]));
+      nba_status_clear(int'(txn.addr - RegLinkStatus) / 4, int'(txn.data[4:0]));
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
@@ -511,9 +523,9 @@ class nb_env;
   task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     nb_apb_txn txn = new();
     txn.write = 1;
-    txn.addr = addr;
-    txn.data = data;
-    txn.strb = strb;
+    txn.addr  = addr;
+    txn.data  = data;
+    txn.strb  = strb;
     apb.push(txn);
     wait (txn.done);
   endtask
@@ -522,16 +534,16 @@ class nb_env;
   function void post(bit [11:0] addr, bit [31:0] data);
     nb_apb_txn txn = new();
     txn.write = 1;
-    txn.addr = addr;
-    txn.data = data;
-    txn.strb = 4'hF;
+    txn.addr  = addr;
+    txn.data  = data;
+    txn.strb  = 4'hF;
     apb.push(txn);
   endfunction
 
   task read(bit [11:0] addr, output bit [31:0] data);
     nb_apb_txn txn = new();
     txn.write = 0;
-    txn.addr = addr;
+    txn.addr  = addr;
     apb.push(txn);
     wait (txn.done);
     data = txn.rdata;
@@ -540,9 +552,10 @@ class nb_env;
   task read_check(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
     bit [31:0] data;
     read(addr, data);
-    check((data & mask) == (expected & mask),
-          $sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h (mask 0x%08h)", what, data, addr,
-                    expected, mask));
+    check(
+        (data & mask) == (expected & mask), $sformatf(
+        "%s: read 0x%08h at 0x%03h, expected 0x%08h (mask 0x%08h)", what, data, addr, expected, mask
+        ));
   endtask
 
   task wait_cycles(int count);
@@ -573,9 +586,9 @@ class nb_env;
     longint slot;
     int phase;
     int stop;
-    slot = (at - base) / 4;
+    slot  = (at - base) / 4;
     phase = int'((at - base) % 4);
-    stop = quiet_start + quiet_len;
+    stop  = quiet_start + quiet_len;
     if (stop > orbit_len) stop = orbit_len;
     return 4 * (stop - crossing_at(slot)) - phase;
   endfunction
@@ -596,15 +609,25 @@ class nb_env;
     int     orbit;
     int     restart;
     int     window;
-    foreach (link_beats[l])
+    foreach (link_beats[l]) begin
       if (link_beats[l].valid)
         nba_beat(l, int'(link_beats[l].beat), int'(link_beats[l].crossing),
                  int'(link_beats[l].last), 256'(link_beats[l].data));
+    end
     align_read = nba_step(cycle, int'(align_enable), int'(resync_now)) != 0;
     resync_now = 0;
     if (align_read) begin
-      align_event = nba_read(align_slot, align_crossing, orbit, restart, window, align_cause,
-                             align_link_err, align_payload, align_last_beat) != 0;
+      align_event = nba_read(
+          align_slot,
+          align_crossing,
+          orbit,
+          restart,
+          window,
+          align_cause,
+          align_link_err,
+          align_payload,
+          align_last_beat
+      ) != 0;
       align_restart = restart != 0;
       align_window = window != 0;
     end
@@ -616,10 +639,13 @@ class nb_env;
       next_plan_slot = 0;
     end
     if (run_base < 0) run_known = 0;
-    model_base = run_base;
+    model_base   = run_base;
     restart_slot = nba_restart_slot();
-    while (nba_status_change(change_cycle, link, fresh, sticky, errors))
+    while (nba_status_change(
+        change_cycle, link, fresh, sticky, errors
+    )) begin
       if (fresh != 0) cause_seen[IrqLinkError] = 1;
+    end
   endfunction
 
   // LINK_STATUS and LINK_ERRORS as the alignment model has them
@@ -666,12 +692,15 @@ class nb_env;
   // commit engine, after the read of this cycle
   function void commit_step();
     longint slot;
+    bit     start;
     if (commit_ends_now()) commit_finish();
     if (!running || cycle < base) return;
-    slot = (cycle - base) / 4;
-    if (commit.pending && !commit.copying && cycle >= commit.pending_from && window_open(slot) &&
-        restart_slot < 0 && !play_active && cycle - commit.epoch_change >= LatencySpec - 2 &&
-        window_left(cycle) >= int'(num_rows) + 2) begin
+    slot  = (cycle - base) / 4;
+    start = commit.pending && !commit.copying && cycle >= commit.pending_from;
+    start = start && window_open(slot) && restart_slot < 0 && !play_active;
+    start = start && cycle - commit.epoch_change >= LatencySpec - 2;
+    start = start && window_left(cycle) >= int'(num_rows) + 2;
+    if (start) begin
       // the first row is written 2 cycles after the start
       commit.copying = 1;
       commit.copy_start = cycle;
@@ -710,15 +739,15 @@ class nb_env;
   endfunction
 
   function void read_event(longint slot, bit open);
-    bit [5:0]    cause;
-    bit [1023:0] payload;
-    bit [31:0]   word;
-    bit          accept;
-    bit          error;
-    int          epoch;
-    bit [71:0]   scores;
-    bit [31:0]   due;
-    expect_t     item;
+    bit      [   5:0] cause;
+    bit      [1023:0] payload;
+    bit      [  31:0] word;
+    bit               accept;
+    bit               error;
+    int               epoch;
+    bit      [  71:0] scores;
+    bit      [  31:0] due;
+    expect_t          item;
     cause = 6'(align_cause);
     payload = align_payload;
     // a record sent with lead d ends 4d cycles ahead of the lead-0 beat 3 that L counts from
@@ -736,8 +765,16 @@ class nb_env;
     if (cause != 0) total_errored++;
     if (cause != 0) errored_slots[slot] = int'(cause);
     if (cause != 0 && verbose)
-      $display("cycle %0d: slot %0d crossing %0d errored, cause %06b, links %04b", cycle, slot,
-               crossing_at(slot), cause, align_link_err[3:0]);
+      $display(
+          "cycle %0d: slot %0d crossing %0d errored, cause %06b, links %04b",
+          cycle,
+          slot,
+          crossing_at(
+              slot
+          ),
+          cause,
+          align_link_err[3:0]
+      );
     if (cause != 0 && clean_from_slot >= 0 && slot >= clean_from_slot) errored_late++;
     for (int c = 0; c < 6; c++) if (cause[c]) cause_count[c]++;
     if (cause != 0) cause_seen[IrqEventError] = 1;
@@ -813,8 +850,9 @@ class nb_env;
       for (int i = 0; i < 16; i++) payload[64*i+:64] = random_object();
       return payload;
     end
-    for (int j = 0; j < 64; j++)
+    for (int j = 0; j < 64; j++) begin
       payload[16*j+:16] = rng.chance(90) ? 16'(rng.below(2001)) : 16'(2001 + rng.below(63535));
+    end
     return payload;
   endfunction
 
@@ -860,8 +898,8 @@ class nb_env;
   task load_sine();
     if (TbBuild == BuildTower) return;
     for (int i = 0; i < SineEntries; i++)
-      post(RegSine + 12'(4 * i), 32'($rtoi($floor(65535.0 * $sin(2.0 * 3.141592653589793 *
-                                                                  (4.0 * i + 2.0) / 4096.0) + 0.5))));
+      post(RegSine + 12'(4 * i), 32'($rtoi(
+           $floor(65535.0 * $sin(2.0 * 3.141592653589793 * (4.0 * i + 2.0) / 4096.0) + 0.5))));
     wait_apb_idle();
   endtask
 
@@ -913,20 +951,19 @@ class nb_env;
     bit [31:0] value;
     mon_settle();
     read(RegIntCause, value);
-    check(value[7:0] == cause_seen, $sformatf("INT_CAUSE 0x%02h, expected 0x%02h", value[7:0],
-                                              cause_seen));
-    check(bus.irq === ((cause_seen & int_enable) != 0),
-          $sformatf("irq_o %b with causes 0x%02h enabled 0x%02h", bus.irq, cause_seen,
-                    int_enable));
+    check(value[7:0] == cause_seen, $sformatf(
+          "INT_CAUSE 0x%02h, expected 0x%02h", value[7:0], cause_seen));
+    check(bus.irq === ((cause_seen & int_enable) != 0), $sformatf(
+          "irq_o %b with causes 0x%02h enabled 0x%02h", bus.irq, cause_seen, int_enable));
   endtask
 
   // a refused access, checked against the refusal rules by apb_done
   task refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     nb_apb_txn txn = new();
     txn.write = write;
-    txn.addr = addr;
-    txn.data = data;
-    txn.strb = strb;
+    txn.addr  = addr;
+    txn.data  = data;
+    txn.strb  = strb;
     check(expect_refusal(txn), $sformatf("access to 0x%03h is not a refusal case", addr));
     apb.push(txn);
     wait (txn.done);
@@ -938,8 +975,9 @@ class nb_env;
     if (run_known && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0) begin
       int phase = int'((txn.done_cycle - base) % 4);
       if (txn.done_cycle >= base && phase == 3)
-        fail($sformatf("spy command 0x%02h completed in slot phase %0d, adjust the test",
-                       txn.data[4:0], phase));
+        fail($sformatf(
+             "spy command 0x%02h completed in slot phase %0d, adjust the test", txn.data[4:0], phase
+             ));
     end
     if (txn.data & SpyArm) begin
       spy_ring.delete();
@@ -953,10 +991,10 @@ class nb_env;
         int index = spy_index(j);
         for (int k = 0; k < SpyBeats; k++) begin
           spy_beat_t beat;
-          beat.data = spy_beat(spy_ring[index], k);
-          beat.last = k == SpyBeats - 1;
+          beat.data  = spy_beat(spy_ring[index], k);
+          beat.last  = k == SpyBeats - 1;
           beat.entry = index;
-          beat.beat = k;
+          beat.beat  = k;
           spy_beats.push_back(beat);
         end
       end
@@ -974,8 +1012,12 @@ class nb_env;
   function int spy_index(int j);
     int index = spy_start + j;
     if (index >= spy_ring.size() && spy_ring.size() < SpyDepth)
-      fail($sformatf("range start %0d length %0d runs past %0d entries, adjust the test",
-                     spy_start, spy_len, spy_ring.size()));
+      fail($sformatf(
+           "range start %0d length %0d runs past %0d entries, adjust the test",
+           spy_start,
+           spy_len,
+           spy_ring.size()
+           ));
     return index % SpyDepth;
   endfunction
 
@@ -1021,10 +1063,16 @@ class nb_env;
     end
     expected = spy_beats.pop_front();
     spy_beats_checked++;
-    check(bus.spy_tdata === expected.data && bus.spy_tlast === expected.last,
-          $sformatf("spy entry %0d (slot %0d) beat %0d: seen 0x%016h last %b, expected 0x%016h last %b",
-                    expected.entry, spy_ring[expected.entry].slot, expected.beat, bus.spy_tdata,
-                    bus.spy_tlast, expected.data, expected.last));
+    check(bus.spy_tdata === expected.data && bus.spy_tlast === expected.last, $sformatf(
+          "spy entry %0d (slot %0d) beat %0d: seen 0x%016h last %b, expected 0x%016h last %b",
+          expected.entry,
+          spy_ring[expected.entry].slot,
+          expected.beat,
+          bus.spy_tdata,
+          bus.spy_tlast,
+          expected.data,
+          expected.last
+          ));
     if (spy_beats.size() == 0) begin
       spy_reading = 0;
       cause_seen[IrqSpyDone] = 1;
@@ -1033,14 +1081,14 @@ class nb_env;
 
   // a replay slot: live records were taken and are dropped
   function void replay(longint slot);
-    spy_entry_t entry;
-    expect_t    item;
-    bit [31:0]  word;
-    bit         accept;
-    bit         error;
-    int         epoch;
-    bit [71:0]  scores;
-    bit [31:0]  due;
+    spy_entry_t        entry;
+    expect_t           item;
+    bit         [31:0] word;
+    bit                accept;
+    bit                error;
+    int                epoch;
+    bit         [71:0] scores;
+    bit         [31:0] due;
     entry = play_queue.pop_front();
     // the model of the current epoch with the captured due vector, which equals the original
     // decision while no commit has completed since the arm
@@ -1048,8 +1096,8 @@ class nb_env;
               due);
     if (!nbm_spy_committed() && (word != entry.word || accept != entry.accept ||
                                  error != entry.error))
-      fail($sformatf("model replay of slot %0d differs from its capture with no commit since",
-                     entry.slot));
+      fail($sformatf(
+           "model replay of slot %0d differs from its capture with no commit since", entry.slot));
     if (word != entry.word || accept != entry.accept) replay_changed++;
     item.slot = slot;
     item.read_cycle = cycle;
@@ -1109,7 +1157,7 @@ class nb_env;
     snap.value[RegMonEvents] = nbm_mon_read(int'(RegMonEvents));
     snap.value[RegMonErrors] = nbm_mon_read(int'(RegMonErrors));
     for (int a = 0; a < NumAlgos; a++) begin
-      snap.value[RegMonRaw+12'(4*a)] = nbm_mon_read(int'(RegMonRaw) + 4 * a);
+      snap.value[RegMonRaw+12'(4*a)]  = nbm_mon_read(int'(RegMonRaw) + 4 * a);
       snap.value[RegMonPass+12'(4*a)] = nbm_mon_read(int'(RegMonPass) + 4 * a);
     end
     mon_snaps.push_back(snap);

@@ -1,8 +1,8 @@
 // hand-built ensembles for the directed cases
 class nb_model_builder;
-  nb_rng       rng;
-  int unsigned num_trees;
-  bit [1023:0] work;
+  nb_rng                rng;
+  int unsigned          num_trees;
+  bit          [1023:0] work;
 
   function new(nb_rng rng, int unsigned num_trees);
     this.rng = rng;
@@ -59,28 +59,33 @@ class nb_model_builder;
   endfunction
 
   function void random_cuts(ref bit [63:0] cuts[32], input int spread);
-    foreach (cuts[a])
-      cuts[a] = cut(int'(rng.below(2 * spread)) - spread, rng.below(4), rng.chance(30),
-                    int'(rng.below(2 * spread)) - spread, rng.below(4));
+    foreach (cuts[a]) begin
+      int cut_a = int'(rng.below(2 * spread)) - spread;
+      int class_a = rng.below(4);
+      bit use_b = rng.chance(30);
+      int cut_b = int'(rng.below(2 * spread)) - spread;
+      int class_b = rng.below(4);
+      cuts[a] = cut(cut_a, class_a, use_b, cut_b, class_b);
+    end
   endfunction
 
   // Each tree sits on the feature values of one target event: its path nodes compare a feature
   // against exactly its value (goes left) or its value minus one (goes right), so an error of
   // one code in a feature changes the leaf.
   function nb_ensemble probe(bit [1023:0] features[$]);
-    bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
-    int          path_left[5] = '{0, 1, 4, 9, 20};
-    int          path_right[5] = '{0, 2, 5, 12, 25};
+    bit [1023:0] trees     [];
+    int          bias      [4 ];
+    bit [  63:0] cuts      [32];
+    int          path_left [5 ] = '{0, 1, 4, 9, 20};
+    int          path_right[5 ] = '{0, 2, 5, 12, 25};
     trees = new[num_trees];
     for (int t = 0; t < int'(num_trees); t++) begin
-      int  target;
-      int  group;
-      bit  start_left;
-      work = random_tree();
+      int target;
+      int group;
+      bit start_left;
+      work   = random_tree();
       target = t % features.size();
-      group = t / features.size();
+      group  = t / features.size();
       for (int g = 0; g < 8; g++) work[6*g+:6] = 6'((group * 8 + g * 5 + t) % 48);
       if (group % 4 == 3) work[6*7+:6] = 6'(48 + group % 16);
       start_left = (t / features.size()) % 2 == 0;
@@ -106,11 +111,11 @@ class nb_model_builder;
 
   // class 0 sums back into range, class 1 saturates high, class 2 low, class 3 is a bare bias
   function nb_ensemble saturation();
-    bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
+    bit [1023:0] trees   [];
+    int          bias    [4 ];
+    bit [  63:0] cuts    [32];
     int          quarter;
-    trees = new[num_trees];
+    trees   = new[num_trees];
     quarter = num_trees / 4;
     for (int t = 0; t < int'(num_trees); t++) begin
       int value;
@@ -146,8 +151,8 @@ class nb_model_builder;
   // tower build: half the trees sit on one rail and the other half decide whether the sum clamps
   function nb_ensemble rail(bit high);
     bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
+    int          bias [4 ];
+    bit [  63:0] cuts [32];
     trees = new[num_trees];
     for (int t = 0; t < int'(num_trees); t++) begin
       work = random_tree();

@@ -7,7 +7,7 @@ class nb_dec_monitor;
     this.bus = bus;
   endfunction
 
-  function observed_t sample();
+  function observed_t sample ();
     observed_t seen;
     seen.valid = bus.dec_valid === 1'b1;
     seen.word = bus.dec_word;
@@ -22,18 +22,18 @@ class nb_dec_monitor;
 endclass
 
 class nb_scoreboard;
-  nb_env   env;
-  expect_t expected[$];
-  int      histogram[int];
-  int      decisions;
-  int      errored;
-  int      accepted;
-  int      word_bits;
-  int      vetoed;
-  int      replayed;
-  int      rail_high;
-  int      rail_low;
-  bit      keep;
+  nb_env     env;
+  expect_t   expected       [$];
+  int        histogram[int];
+  int        decisions;
+  int        errored;
+  int        accepted;
+  int        word_bits;
+  int        vetoed;
+  int        replayed;
+  int        rail_high;
+  int        rail_low;
+  bit        keep;
   observed_t kept[longint];
 
   function new(nb_env env);
@@ -54,8 +54,10 @@ class nb_scoreboard;
     int      latency;
     while (expected.size() != 0 && expected[0].due < cycle) begin
       item = expected.pop_front();
-      env.fail($sformatf("no decision for slot %0d crossing %0d at cycle %0d", item.slot,
-                         item.crossing, item.due));
+      env.fail(
+          $sformatf(
+          "no decision for slot %0d crossing %0d at cycle %0d", item.slot, item.crossing, item.due
+          ));
     end
     if (!seen.valid) return;
     decisions++;
@@ -67,8 +69,13 @@ class nb_scoreboard;
     end
     item = expected[0];
     if (item.due != cycle) begin
-      env.fail($sformatf("decision crossing %0d at cycle %0d, expected crossing %0d at cycle %0d",
-                         seen.crossing, cycle, item.crossing, item.due));
+      env.fail($sformatf(
+               "decision crossing %0d at cycle %0d, expected crossing %0d at cycle %0d",
+               seen.crossing,
+               cycle,
+               item.crossing,
+               item.due
+               ));
       if (seen.crossing == item.crossing) void'(expected.pop_front());
       return;
     end
@@ -84,12 +91,29 @@ class nb_scoreboard;
     if (seen.word !== item.word || seen.accept !== item.accept || seen.error !== item.error ||
         seen.playback !== item.playback || seen.crossing !== item.crossing ||
         seen.epoch !== item.epoch || (item.check_score && seen.score !== item.score))
-      env.fail($sformatf({"slot %0d: seen word %08h accept %0d error %0d playback %0d ",
-                          "crossing %0d epoch %0d score %018h, expected %08h %0d %0d %0d %0d %0d ",
-                          "%018h%s"}, item.slot, seen.word, seen.accept, seen.error,
-                         seen.playback, seen.crossing, seen.epoch, seen.score, item.word,
-                         item.accept, item.error, item.playback, item.crossing, item.epoch,
-                         item.score, item.check_score ? "" : ", score not compared"));
+      env.fail($sformatf(
+               {
+                 "slot %0d: seen word %08h accept %0d error %0d playback %0d ",
+                 "crossing %0d epoch %0d score %018h, expected %08h %0d %0d %0d %0d %0d ",
+                 "%018h%s"
+               },
+               item.slot,
+               seen.word,
+               seen.accept,
+               seen.error,
+               seen.playback,
+               seen.crossing,
+               seen.epoch,
+               seen.score,
+               item.word,
+               item.accept,
+               item.error,
+               item.playback,
+               item.crossing,
+               item.epoch,
+               item.score,
+               item.check_score ? "" : ", score not compared"
+               ));
     if (item.playback) replayed++;
     if (item.last_beat >= 0 && item.check_score) begin
       latency = int'(cycle - item.last_beat) - out_delay;
@@ -101,7 +125,8 @@ class nb_scoreboard;
   // bins are the cycles from the lead-0 beat 3 to dec_valid_o, less the output delay
   function void print_histogram();
     $display("latency histogram of unerrored decisions:");
-    foreach (histogram[latency])
+    foreach (histogram[latency]) begin
       $display("  L = %0d cycles: %0d decisions", latency, histogram[latency]);
+    end
   endfunction
 endclass

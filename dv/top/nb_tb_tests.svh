@@ -34,9 +34,10 @@ class nb_tests;
     // a build with fewer trees than the case takes its first trees
     if (model.rows.size() > int'(env.num_rows)) begin
       nb_ensemble cut = new();
-      foreach (model.rows[i])
+      foreach (model.rows[i]) begin
         if (model.rows[i] < 2 * int'(env.num_trees) || model.rows[i] >= RowBias)
           cut.add(model.rows[i], model.data[i]);
+      end
       $display("%s cut from %0d to %0d rows for %0d trees", name, model.rows.size(),
                cut.rows.size(), env.num_trees);
       model = cut;
@@ -89,14 +90,16 @@ class nb_tests;
   task reset_block(int release_phase);
     nb_apb_txn first = new();
     first.write = 0;
-    first.addr = RegId;
+    first.addr  = RegId;
     env.apply_reset(6, release_phase, first);
     wait (first.done);
-    env.check(first.start_cycle == env.ready_cycle,
-              $sformatf("first access started in cycle %0d, reset ended before cycle %0d",
-                        first.start_cycle, env.ready_cycle));
-    env.check(first.rdata == (32'h4E42_0100 | 32'(TbBuild)),
-              $sformatf("ID 0x%08h after reset", first.rdata));
+    env.check(first.start_cycle == env.ready_cycle, $sformatf(
+              "first access started in cycle %0d, reset ended before cycle %0d",
+              first.start_cycle,
+              env.ready_cycle
+              ));
+    env.check(first.rdata == (32'h4E42_0100 | 32'(TbBuild)), $sformatf(
+              "ID 0x%08h after reset", first.rdata));
     env.read_check(RegConfig, 32'(env.num_trees) | (TbLinks << 9) | (TbClasses << 12), 32'h7FFF,
                    "CONFIG");
     env.read_check(RegOrbitLen, OrbitLenDefault, 32'hFFFFFFFF, "ORBIT_LEN reset value");
@@ -128,7 +131,9 @@ class nb_tests;
       int prescale;
       prescale = 1;
       if (random_prescales)
-        case (env.rng.below(8))
+        case (env.rng.below(
+            8
+        ))
           0: prescale = 0;
           1: prescale = 2;
           2: prescale = 3;
@@ -143,9 +148,10 @@ class nb_tests;
   endtask
 
   function void print_summary();
-    $display("events read %0d, errored %0d, causes framing %0d missing %0d late %0d misaligned %0d resync %0d model %0d",
-             env.total_events, env.total_errored, env.cause_count[0], env.cause_count[1],
-             env.cause_count[2], env.cause_count[3], env.cause_count[4], env.cause_count[5]);
+    $display(
+        "events read %0d, errored %0d, causes framing %0d missing %0d late %0d misaligned %0d resync %0d model %0d",
+        env.total_events, env.total_errored, env.cause_count[0], env.cause_count[1],
+        env.cause_count[2], env.cause_count[3], env.cause_count[4], env.cause_count[5]);
   endfunction
 
   // a single bin at L is required
@@ -199,7 +205,7 @@ class nb_tests;
   // hand-made events around the feature corners
   function void crafted_events(ref bit [1023:0] events[$], input int ht_threshold);
     bit [1023:0] payload;
-    int          phis[8] = '{1023, 1024, 2047, 2048, 3071, 3072, 4095, 0};
+    int          phis    [8] = '{1023, 1024, 2047, 2048, 3071, 3072, 4095, 0};
     // all pT equal
     payload = 0;
     for (int i = 0; i < 16; i++) payload[64*i+:64] = {env.rng.word(), env.rng.word()};
@@ -211,9 +217,9 @@ class nb_tests;
     // delta-phi of exactly -2048, 2047 and 0 among the top four
     payload = 0;
     for (int i = 0; i < 16; i++) payload[64*i+:48] = {env.rng.word(), 16'(env.rng.below(50))};
-    payload[64*3+:40] = {12'd2148, 12'd100, 16'd4000};
-    payload[64*6+:40] = {12'd100, 12'hF00, 16'd3000};
-    payload[64*9+:40] = {12'd101, 12'd0, 16'd2000};
+    payload[64*3+:40]  = {12'd2148, 12'd100, 16'd4000};
+    payload[64*6+:40]  = {12'd100, 12'hF00, 16'd3000};
+    payload[64*9+:40]  = {12'd101, 12'd0, 16'd2000};
     payload[64*12+:40] = {12'd2148, 12'h100, 16'd1000};
     events.push_back(payload);
     // saturating sums: full pT at phi 0, extreme eta
@@ -222,13 +228,16 @@ class nb_tests;
     events.push_back(payload);
     // phi on quadrant edges, pT on the HT threshold
     payload = 0;
-    for (int i = 0; i < 16; i++)
-      payload[64*i+:44] = {4'(i), 12'(phis[i%8]), 12'(env.rng.word()),
-                           16'(ht_threshold - 1 + i % 3)};
+    for (int i = 0; i < 16; i++) begin
+      payload[64*i+:44] = {
+        4'(i), 12'(phis[i%8]), 12'(env.rng.word()), 16'(ht_threshold - 1 + i % 3)
+      };
+    end
     events.push_back(payload);
     // missing HT in the negative quadrants
-    for (int i = 0; i < 16; i++)
+    for (int i = 0; i < 16; i++) begin
       payload[64*i+:40] = {12'(3072 + 64 * i), 12'(env.rng.word()), 16'(40000 + 1000 * i)};
+    end
     events.push_back(payload);
     // nothing
     events.push_back('0);
@@ -255,17 +264,17 @@ class nb_tests;
     env.write(RegModelAddr, (2 * env.num_trees - 1) << 4 | 15);
     env.refused(1, RegModelData, 32'h1234_5678, 4'h7);
     env.read(RegModelAddr, value);
-    env.check(value[12:0] == 13'((2 * env.num_trees - 1) << 4 | 15),
-              $sformatf("MODEL_ADDR 0x%0h after refused accesses", value));
+    env.check(value[12:0] == 13'((2 * env.num_trees - 1) << 4 | 15), $sformatf(
+              "MODEL_ADDR 0x%0h after refused accesses", value));
   endtask
 
   task directed_run(int phase, int model_kind, int out_delay, bit [3:0] link_en, int lead[4],
                     bit last);
-    bit [1023:0] events[$];
-    bit [1023:0] features[$];
-    int          ht_threshold;
-    nb_ensemble  model;
-    longint      first;
+    bit         [1023:0] events       [$];
+    bit         [1023:0] features     [$];
+    int                  ht_threshold;
+    nb_ensemble          model;
+    longint              first;
     reset_block(phase);
     if (phase == 0) refusals_disabled();
     timing(512, 0, 80, out_delay, link_en);
@@ -293,7 +302,7 @@ class nb_tests;
     first = 80;
     // crafted events on even slots, cycling through the list
     for (longint slot = first; slot <= env.last_slot; slot += 2)
-      env.crafted[slot] = events[(slot / 2) % events.size()];
+      env.crafted[slot] = events[(slot/2)%events.size()];
     if (TbBuild == BuildTower) tower_faults();
     // the resync sits at a fixed clock phase, the reset release moves
     env.start_run(1, 1);
@@ -311,8 +320,15 @@ class nb_tests;
 
   // one fault of each kind on the only link, every record before and after them clean
   function void tower_faults();
-    fault_e kinds[7] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder,
-                         FaultBeatId, FaultNoLast};
+    fault_e kinds[7] = '{
+        FaultAbsent,
+        FaultMisalign,
+        FaultSkipBeat,
+        FaultLate,
+        FaultBeatOrder,
+        FaultBeatId,
+        FaultNoLast
+    };
     foreach (kinds[k]) begin
       longint slot = 150 + 20 * k;
       env.faults[4*slot] = kinds[k];
@@ -356,7 +372,7 @@ class nb_tests;
 
   // use case 2: a new model about every 2,000 events, with short windows
   task uc2();
-    string  names[$];
+    string  names           [$];
     int     long_orbits = 5;
     int     next_model;
     longint orbit_slots;
@@ -364,8 +380,14 @@ class nb_tests;
     void'($value$plusargs("orbits=%d", long_orbits));
     if (TbBuild == BuildTower) names = '{"ens_twr_2.hex", "ens_twr_1.hex"};
     else
-      names = '{"ens_rand_2.hex", "ens_rand_3.hex", "ens_rand_4.hex", "ens_rand_5.hex",
-                "ens_rand_6.hex", "ens_rand_1.hex"};
+      names = '{
+          "ens_rand_2.hex",
+          "ens_rand_3.hex",
+          "ens_rand_4.hex",
+          "ens_rand_5.hex",
+          "ens_rand_6.hex",
+          "ens_rand_1.hex"
+      };
     reset_block(0);
     orbit_slots = 2401;
     timing(2401, 0, 90, 5, LinkEnAll);
@@ -381,7 +403,7 @@ class nb_tests;
     // one new model per orbit, written while events flow
     for (int orbit = 0; orbit < long_orbits - 1; orbit++) begin
       while (env.commit.dones != orbit + 1) env.wait_cycles(1);
-      env.load_model(case_model(names[next_model % names.size()]));
+      env.load_model(case_model(names[next_model%names.size()]));
       next_model++;
       env.check(env.cycle < env.base + 4 * (orbit_slots * (orbit + 1) - 4),
                 "shadow load did not fit in the orbit");
@@ -391,9 +413,9 @@ class nb_tests;
         opens = env.base + 4 * orbit_slots * (orbit + 1);
         wait (env.cycle >= opens - 3);
         env.write(RegCtrl, CtrlEnable | CtrlCommit);
-        env.check(env.commit.pending_from == opens,
-                  $sformatf("commit pending from cycle %0d, window opens at %0d",
-                            env.commit.pending_from, opens));
+        env.check(
+            env.commit.pending_from == opens, $sformatf(
+            "commit pending from cycle %0d, window opens at %0d", env.commit.pending_from, opens));
       end else env.write(RegCtrl, CtrlEnable | CtrlCommit);
       env.refused(1, RegModelData, 32'hDEAD_BEEF);
       env.check_status();
@@ -402,30 +424,30 @@ class nb_tests;
     env.drain();
     counters_check();
     expected_epoch = env.commit.dones;
-    env.check(expected_epoch == long_orbits, $sformatf("%0d commits in %0d orbits",
-                                                       expected_epoch, long_orbits));
+    env.check(expected_epoch == long_orbits, $sformatf(
+              "%0d commits in %0d orbits", expected_epoch, long_orbits));
 
     // short windows: the copy never fits, each window closing counts an abort
     env.write(RegQuietLen, 60);
     env.write(RegIntCause, 32'h1F);
     env.cause_seen = 0;
-    env.load_model(case_model(names[next_model % names.size()]));
+    env.load_model(case_model(names[next_model%names.size()]));
     next_model++;
     env.first_slot = 60;
-    env.last_slot = 2 * orbit_slots - 1;
+    env.last_slot  = 2 * orbit_slots - 1;
     env.start_run(2, 1);
     env.stop_run();
     env.drain();
     counters_check();
-    env.check(env.commit.aborts == 2, $sformatf("%0d aborts expected by the testbench",
-                                                   env.commit.aborts));
+    env.check(env.commit.aborts == 2, $sformatf(
+              "%0d aborts expected by the testbench", env.commit.aborts));
     env.read_check(RegIntCause, 32'h2, 32'h3, "INT_CAUSE after short windows");
     env.read_check(RegStatus, 32'h2, 32'h6, "STATUS commit pending after aborts");
 
     // the pending commit retries in a long window
     env.write(RegQuietLen, 90);
     env.first_slot = 90;
-    env.last_slot = orbit_slots + 500;
+    env.last_slot  = orbit_slots + 500;
     env.start_run(3, 0);
     env.stop_run();
     env.drain();
@@ -449,14 +471,14 @@ class nb_tests;
     env.first_slot = 90;
     env.last_slot = 2600;
     // misaligned crossing IDs, missing beats, framing faults
-    env.faults[4 * 100 + 0] = FaultMisalign;
-    env.faults[4 * 140 + 1] = FaultSkipBeat;
-    env.faults[4 * 180 + 2] = FaultBeatOrder;
-    env.faults[4 * 220 + 3] = FaultBeatId;
-    env.faults[4 * 260 + 2] = FaultAbsent;
+    env.faults[4*100+0] = FaultMisalign;
+    env.faults[4*140+1] = FaultSkipBeat;
+    env.faults[4*180+2] = FaultBeatOrder;
+    env.faults[4*220+3] = FaultBeatId;
+    env.faults[4*260+2] = FaultAbsent;
     // a late link: one record a slot late, the next one not sent
-    env.faults[4 * 300 + 2] = FaultLate;
-    env.faults[4 * 301 + 2] = FaultAbsent;
+    env.faults[4*300+2] = FaultLate;
+    env.faults[4*301+2] = FaultAbsent;
     // a link that moves one slot closer for good and must relock
     env.lead_switch_slot[3] = 400;
     env.lead_after[3] = 1;
@@ -474,15 +496,15 @@ class nb_tests;
     env.upstream_restarts.push_back(1504);
     wait (env.cycle >= env.base + 4 * 1498 - 1);
     env.write(RegCtrl, CtrlEnable | CtrlResync);
-    env.check(env.restart_slot == 1504, $sformatf("CTRL.RESYNC restart at slot %0d",
-                                                  env.restart_slot));
+    env.check(env.restart_slot == 1504, $sformatf(
+              "CTRL.RESYNC restart at slot %0d", env.restart_slot));
     wait (env.cycle >= env.base + 4 * (env.last_slot - 20));
     for (int l = 0; l < 4; l++)
-      env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F,
-                     $sformatf("LINK_STATUS %0d sticky bits, phase, lock and lead", l));
+      env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F, $sformatf(
+                     "LINK_STATUS %0d sticky bits, phase, lock and lead", l));
     for (int l = 0; l < 4; l++)
-      env.read_check(RegLinkErrors + 12'(4 * l), env.link_errors(l), 32'hFFFF,
-                     $sformatf("LINK_ERRORS %0d", l));
+      env.read_check(RegLinkErrors + 12'(4 * l), env.link_errors(l), 32'hFFFF, $sformatf(
+                     "LINK_ERRORS %0d", l));
     wait (env.cycle >= env.base + 4 * env.last_slot);
     env.post(RegCtrl, 0);
     env.wait_apb_idle();
@@ -493,40 +515,43 @@ class nb_tests;
     env.check(env.cause_count[CauseLate] != 0, "no late event");
     env.check(env.cause_count[CauseFraming] != 0, "no framing event");
     env.check(env.cause_count[CauseResync] != 0, "no resync event");
-    env.check(env.errored_late == 0, $sformatf("%0d errored events after slot %0d",
-                                               env.errored_late, env.clean_from_slot));
+    env.check(env.errored_late == 0, $sformatf(
+              "%0d errored events after slot %0d", env.errored_late, env.clean_from_slot));
     counters_check();
     check_latency();
   endtask
 
   // use case 5: the fitted ensemble against its double-precision scores
   task uc5();
-    bit [1023:0] payloads[$];
-    real         reference[$][4];
-    nb_ensemble  model;
-    int          trees_in[4];
-    int          bias[4];
-    bit [63:0]   cuts[32];
-    real         worst[4];
-    int          compared;
-    int          railed;
-    int          flipped;
-    int          fd;
-    string       path;
+    bit         [1023:0] payloads [ $];
+    real                 reference[ $] [4];
+    nb_ensemble          model;
+    int                  trees_in [ 4];
+    int                  bias     [ 4];
+    bit         [  63:0] cuts     [32];
+    real                 worst    [ 4];
+    int                  compared;
+    int                  railed;
+    int                  flipped;
+    int                  fd;
+    string               path;
     path = {cases, "/evt_fit.txt"};
-    fd = $fopen(path, "r");
+    fd   = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST FAILED: cannot read %s", path);
       $fatal(1, "missing case file");
     end
-    while (!$feof(fd)) begin
-      string       line;
-      bit [1023:0] payload;
-      real         score[4];
+    while (!$feof(
+        fd
+    )) begin
+      string          line;
+      bit    [1023:0] payload;
+      real            score   [4];
       if ($fgets(line, fd) == 0) break;
       if (line.len() < 2) continue;
-      if ($sscanf(line, "%h %f %f %f %f", payload, score[0], score[1], score[2], score[3]) != 5)
-      begin
+      if ($sscanf(
+              line, "%h %f %f %f %f", payload, score[0], score[1], score[2], score[3]
+          ) != 5) begin
         $display("TEST FAILED: unparsed line %0d of %s", payloads.size() + 1, path);
         $fatal(1, "bad case file");
       end
@@ -543,7 +568,8 @@ class nb_tests;
     foreach (model.rows[i]) begin
       int row = model.rows[i];
       if (row < 2 * int'(env.num_trees) && row % 2 == 1) trees_in[model.data[i][510:509]]++;
-      if (row == RowBias) for (int c = 0; c < 4; c++) bias[c] = int'(score_t'(model.data[i][18*c+:18]));
+      if (row == RowBias)
+        for (int c = 0; c < 4; c++) bias[c] = int'(score_t'(model.data[i][18*c+:18]));
       if (row >= RowCutBase && row <= RowLast)
         for (int a = 0; a < 8; a++) cuts[8*(row-RowCutBase)+a] = model.data[i][64*a+:64];
     end
@@ -586,10 +612,10 @@ class nb_tests;
     flipped = 0;
     $display("events whose decision differs from the floating-point decision:");
     foreach (payloads[e]) begin
-      observed_t seen;
-      int        score[4];
-      bit [31:0] float_word;
-      string     detail;
+      observed_t        seen;
+      int               score      [4];
+      bit        [31:0] float_word;
+      string            detail;
       if (!env.board.kept.exists(80 + e)) begin
         env.fail($sformatf("event %0d has no decision to compare", e));
         continue;
@@ -605,16 +631,28 @@ class nb_tests;
         if (score[c] == ScoreMax || score[c] == ScoreMin) begin
           railed++;
           if ((score[c] == ScoreMax) != (reference[e][c] > 0.0))
-            env.fail($sformatf("event %0d class %0d: score %0d on the wrong rail, float %f", e, c,
-                               score[c], reference[e][c]));
+            env.fail($sformatf(
+                     "event %0d class %0d: score %0d on the wrong rail, float %f",
+                     e,
+                     c,
+                     score[c],
+                     reference[e][c]
+                     ));
           continue;
         end
         error = score[c] - reference[e][c];
         if (error < 0.0) error = -error;
         if (error / bound > worst[c]) worst[c] = error / bound;
         if (error > bound)
-          env.fail($sformatf("event %0d class %0d: score %0d, float %f, off by %f, bound %f", e, c,
-                             score[c], reference[e][c], error, bound));
+          env.fail($sformatf(
+                   "event %0d class %0d: score %0d, float %f, off by %f, bound %f",
+                   e,
+                   c,
+                   score[c],
+                   reference[e][c],
+                   error,
+                   bound
+                   ));
       end
       for (int a = 0; a < 32; a++) begin
         bit pass_a;
@@ -634,13 +672,22 @@ class nb_tests;
           real distance;
           if (k == 1 && !cuts[a][40]) continue;
           class_index = k == 0 ? int'(cuts[a][19:18]) : int'(cuts[a][39:38]);
-          cut_value = k == 0 ? int'(score_t'(cuts[a][17:0])) : int'(score_t'(cuts[a][37:20]));
+          cut_value   = k == 0 ? int'(score_t'(cuts[a][17:0])) : int'(score_t'(cuts[a][37:20]));
           if ((score[class_index] >= cut_value) == (reference[e][class_index] >= real'(cut_value)))
             continue;
           distance = reference[e][class_index] - cut_value;
-          detail = {detail, $sformatf(" algo %0d class %0d cut %0d: float %.3f, distance %.3f units, block %0d;",
-                                      a, class_index, cut_value, reference[e][class_index], distance,
-                                      score[class_index])};
+          detail = {
+            detail,
+            $sformatf(
+                " algo %0d class %0d cut %0d: float %.3f, distance %.3f units, block %0d;",
+                a,
+                class_index,
+                cut_value,
+                reference[e][class_index],
+                distance,
+                score[class_index]
+            )
+          };
         end
       end
       $display("  event %0d crossing %0d word %08h float %08h accept %0d float %0d:%s", e,
@@ -650,16 +697,21 @@ class nb_tests;
     $display("%0d events differ from the floating-point decision", flipped);
     $display("%0d class scores compared, %0d on a rail", compared, railed);
     for (int c = 0; c < 4; c++)
-      $display("class %0d: %0d trees, bound %.1f units, largest error %.3f of the bound", c,
-               trees_in[c], 0.5 * trees_in[c], worst[c]);
+      $display(
+          "class %0d: %0d trees, bound %.1f units, largest error %.3f of the bound",
+          c,
+          trees_in[c],
+          0.5 * trees_in[c],
+          worst[c]
+      );
     env.check(compared == 4 * payloads.size(), $sformatf("%0d scores compared", compared));
   endtask
 
   // the model cause before the first commit, and none for events read during a later copy
   task model_cause();
-    int     orbit_slots = 2400;
-    int     window_start = 40;
-    int     expected_model;
+    int orbit_slots = 2400;
+    int window_start = 40;
+    int expected_model;
     reset_block(0);
     timing(orbit_slots, window_start, 80, 0, 4'hF);
     env.load_sine();
@@ -678,9 +730,8 @@ class nb_tests;
     end
     env.start_run(0, 1);
     while (env.commit.dones != 1) env.wait_cycles(1);
-    env.check(env.cause_count[CauseModel] == window_start + 60,
-              $sformatf("%0d events with the model cause after the first copy",
-                        env.cause_count[CauseModel]));
+    env.check(env.cause_count[CauseModel] == window_start + 60, $sformatf(
+              "%0d events with the model cause after the first copy", env.cause_count[CauseModel]));
     env.load_model(case_model("ens_rand_6.hex"));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     env.check(env.cycle < env.base + 4 * (orbit_slots + window_start - 4),
@@ -690,11 +741,12 @@ class nb_tests;
     print_summary();
     expected_model = window_start + 60;
     env.check(env.commit.dones == 2, $sformatf("%0d commits", env.commit.dones));
-    env.check(env.cause_count[CauseModel] == expected_model,
-              $sformatf("%0d events with the model cause, %0d planned",
-                        env.cause_count[CauseModel], expected_model));
-    env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * 71,
-              $sformatf("%0d events sent", env.sent_events));
+    env.check(
+        env.cause_count[CauseModel] == expected_model, $sformatf(
+        "%0d events with the model cause, %0d planned", env.cause_count[CauseModel], expected_model
+        ));
+    env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * 71, $sformatf(
+              "%0d events sent", env.sent_events));
     check_latency();
     counters_check();
   endtask
@@ -703,16 +755,16 @@ class nb_tests;
   task command_at(bit [11:0] addr, bit [31:0] data, longint slot, int phase);
     longint target;
     target = env.base + 4 * slot + phase;
-    env.check(env.cycle < target - 12, $sformatf("command 0x%03h for slot %0d planned too late",
-                                                 addr, slot));
+    env.check(env.cycle < target - 12, $sformatf(
+              "command 0x%03h for slot %0d planned too late", addr, slot));
     wait (env.cycle >= target - 12);
     apb_hold = 1;
     env.wait_apb_idle();
     wait (env.cycle >= target - 2);
     env.write(addr, data);
     apb_hold = 0;
-    env.check(env.cycle == target, $sformatf("command 0x%03h completed in cycle %0d, planned %0d",
-                                             addr, env.cycle, target));
+    env.check(env.cycle == target, $sformatf(
+              "command 0x%03h completed in cycle %0d, planned %0d", addr, env.cycle, target));
   endtask
 
   task read_free(bit [11:0] addr, output bit [31:0] data, output longint done);
@@ -731,8 +783,14 @@ class nb_tests;
       env.read(addr, data);
       if (data[bit_index] == value) break;
       if (env.cycle > start + limit) begin
-        env.fail($sformatf("%s: bit %0d of 0x%03h still %0d after %0d cycles", what, bit_index,
-                           addr, data[bit_index], limit));
+        env.fail($sformatf(
+                 "%s: bit %0d of 0x%03h still %0d after %0d cycles",
+                 what,
+                 bit_index,
+                 addr,
+                 data[bit_index],
+                 limit
+                 ));
         break;
       end
       env.wait_cycles(4);
@@ -745,10 +803,10 @@ class nb_tests;
     int index;
     index = 0;
     while (mon_run) begin
-      nb_mon_snapshot snap;
-      bit [31:0]      data;
-      longint         done;
-      int             seq_before;
+      nb_mon_snapshot        snap;
+      bit             [31:0] data;
+      longint                done;
+      int                    seq_before;
       if (env.mon_snaps.size() <= index) begin
         env.wait_cycles(1);
         continue;
@@ -758,26 +816,33 @@ class nb_tests;
       if (env.cycle + 8 < snap.change) begin
         read_free(RegMonSeq, data, done);
         if (done + 3 <= snap.change) begin
-          env.check(data[15:0] == 16'(seq_before),
-                    $sformatf("MON_SEQ 0x%04h before the snapshot of slot %0d, expected 0x%04h",
-                              data[15:0], snap.slot, seq_before));
+          env.check(data[15:0] == 16'(seq_before), $sformatf(
+                    "MON_SEQ 0x%04h before the snapshot of slot %0d, expected 0x%04h",
+                    data[15:0],
+                    snap.slot,
+                    seq_before
+                    ));
           mon_early_checked++;
         end
       end
       wait (env.cycle >= snap.change + 3);
       foreach (snap.value[addr]) begin
         read_free(addr, data, done);
-        env.check(data == snap.value[addr],
-                  $sformatf("snapshot of slot %0d (window of %0d orbits): 0x%03h reads 0x%08h, model 0x%08h",
-                            snap.slot, snap.window_orbits, addr, data, snap.value[addr]));
+        env.check(data == snap.value[addr], $sformatf(
+                  "snapshot of slot %0d (window of %0d orbits): 0x%03h reads 0x%08h, model 0x%08h",
+                  snap.slot,
+                  snap.window_orbits,
+                  addr,
+                  data,
+                  snap.value[addr]
+                  ));
       end
       read_free(RegMonSeq, data, done);
-      env.check(data == snap.value[RegMonSeq], $sformatf("MON_SEQ 0x%08h after the snapshot reads",
-                                                         data));
+      env.check(data == snap.value[RegMonSeq], $sformatf(
+                "MON_SEQ 0x%08h after the snapshot reads", data));
       if (env.mon_snaps.size() > index + 1)
-        env.check(done + 3 <= env.mon_snaps[index+1].change,
-                  $sformatf("snapshot of slot %0d read too late to compare, adjust the test",
-                            snap.slot));
+        env.check(done + 3 <= env.mon_snaps[index+1].change, $sformatf(
+                  "snapshot of slot %0d read too late to compare, adjust the test", snap.slot));
       mon_checked++;
       index++;
     end
@@ -821,8 +886,8 @@ class nb_tests;
     env.read_check(RegSpyStatus, 32'h6, 32'hF, "SPY_STATUS while reading");
     limit = env.cycle + 40 + 200 * SpyBeats * length / ready_percent;
     while (env.spy_beats.size() != 0 && env.cycle < limit) env.wait_cycles(1);
-    env.check(env.spy_beats.size() == 0, $sformatf("%0d readout beats missing",
-                                                   env.spy_beats.size()));
+    env.check(env.spy_beats.size() == 0, $sformatf("%0d readout beats missing", env.spy_beats.size()
+              ));
     env.spy_ready_percent = 100;
     poll(RegSpyStatus, 2, 0, 100, "readout end");
     env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the readout");
@@ -839,16 +904,16 @@ class nb_tests;
 
   // use case 4: capture, readout and playback, with a commit held back by the playback
   task uc4();
-    int          orbit_slots = 400;
-    longint      arm_orbit;
-    longint      play_orbit;
-    longint      soe_fault;
-    bit [31:0]   data;
-    int          errored_in_range;
-    int          aborts_before;
-    int          dones_before;
-    int          entries;
-    int          leads[4] = '{0, 1, 0, 2};
+    int            orbit_slots = 400;
+    longint        arm_orbit;
+    longint        play_orbit;
+    longint        soe_fault;
+    bit     [31:0] data;
+    int            errored_in_range;
+    int            aborts_before;
+    int            dones_before;
+    int            entries;
+    int            leads             [4] = '{0, 1, 0, 2};
     reset_block(0);
 
     // nothing captured yet
@@ -893,8 +958,8 @@ class nb_tests;
     env.refused(1, RegSpyCtrl, SpyPlay);
     command_at(RegSpyCtrl, SpyStop, (arm_orbit + 1) * orbit_slots + 360, 2);
     spy_stopped_wait(400, "capture stop");
-    $display("cycle %0d: capture stopped, %0d events captured, %0d kept", env.cycle,
-             env.spy_total, env.spy_ring.size());
+    $display("cycle %0d: capture stopped, %0d events captured, %0d kept", env.cycle, env.spy_total,
+             env.spy_ring.size());
     env.check(env.spy_total > SpyDepth, $sformatf("only %0d events captured", env.spy_total));
     spy_status_check(4'h2, "SPY_STATUS after the stop");
     env.read_check(RegSpyFirst, (env.spy_total - SpyDepth) % SpyDepth, 32'h1FF,
@@ -928,7 +993,7 @@ class nb_tests;
     env.write(RegSpyStart, 300);
     env.write(RegSpyLen, 200);
     aborts_before = env.commit.aborts;
-    dones_before = env.commit.dones;
+    dones_before  = env.commit.dones;
     command_at(RegCtrl, CtrlEnable | CtrlCommit, play_orbit * orbit_slots + 290, 2);
     command_at(RegSpyCtrl, SpyPlay, play_orbit * orbit_slots + 298, 2);
     env.check(env.play_active, "playback was refused");
@@ -940,8 +1005,8 @@ class nb_tests;
     poll(RegSpyStatus, 3, 0, 100, "playback end");
     env.check(env.commit.pending && env.commit.dones == dones_before,
               "commit did not wait for the playback");
-    env.check(env.commit.aborts == aborts_before + 1,
-              $sformatf("%0d aborts during the playback", env.commit.aborts - aborts_before));
+    env.check(env.commit.aborts == aborts_before + 1, $sformatf(
+              "%0d aborts during the playback", env.commit.aborts - aborts_before));
     env.read_check(RegIntCause, 32'h82, 32'h82, "SPY_DONE and COMMIT_ABORT after the playback");
     env.check_status();
     while (env.commit.dones == dones_before) env.wait_cycles(1);
@@ -956,9 +1021,10 @@ class nb_tests;
     env.read_check(RegSpyCtrl, SpyStopOnError, 32'h1F, "SPY_CTRL with STOP_ON_ERROR set");
     spy_stopped_wait(int'(env.base + 4 * soe_fault - env.cycle) + 400, "stop on error");
     entries = env.spy_ring.size();
-    env.check(entries == 110 && env.spy_ring[entries-1].slot == soe_fault &&
-              env.spy_ring[entries-1].error, $sformatf("%0d entries, last from slot %0d",
-                                                       entries, env.spy_ring[entries-1].slot));
+    env.check(
+        entries == 110 && env.spy_ring[entries-1].slot == soe_fault &&
+              env.spy_ring[entries-1].error,
+        $sformatf("%0d entries, last from slot %0d", entries, env.spy_ring[entries-1].slot));
     spy_status_check(4'h2, "SPY_STATUS after the stop on error");
     env.read(RegSpyFirst, data);
     $display("SPY_FIRST %0d after the second arm, not compared", data[8:0]);
@@ -979,10 +1045,10 @@ class nb_tests;
     $display("%0d replayed decisions, %0d spy beats, %0d snapshots compared (%0d checked early)",
              env.board.replayed, env.spy_beats_checked, mon_checked, mon_early_checked);
     env.check(env.board.replayed == 208, $sformatf("%0d replayed decisions", env.board.replayed));
-    env.check(env.spy_beats_checked == SpyBeats * (SpyDepth + 30 + entries),
-              $sformatf("%0d spy beats", env.spy_beats_checked));
-    env.check(mon_checked >= int'(env.mon_snaps.size()) - 1 && mon_checked > 10,
-              $sformatf("%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
+    env.check(env.spy_beats_checked == SpyBeats * (SpyDepth + 30 + entries), $sformatf(
+              "%0d spy beats", env.spy_beats_checked));
+    env.check(mon_checked >= int'(env.mon_snaps.size()) - 1 && mon_checked > 10, $sformatf(
+              "%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
     check_latency();
     counters_check();
   endtask
@@ -1029,8 +1095,8 @@ class nb_tests;
     // a CTRL.RESYNC restart ends the window that started at orbit 9 after 60 slots
     env.upstream_restarts.push_back(restart);
     command_at(RegCtrl, CtrlEnable | CtrlResync, restart - 6, 1);
-    env.check(env.restart_slot == restart, $sformatf("CTRL.RESYNC restart at slot %0d",
-                                                     env.restart_slot));
+    env.check(env.restart_slot == restart, $sformatf(
+              "CTRL.RESYNC restart at slot %0d", env.restart_slot));
     wait (env.cycle >= env.base + 4 * (restart + orbit_slots + 50));
     env.write(RegMonWindow, 1);
 
@@ -1042,12 +1108,17 @@ class nb_tests;
     $display("%0d faults injected, %0d snapshots taken, %0d compared (%0d checked early)",
              injected, env.mon_snaps.size(), mon_checked, mon_early_checked);
     foreach (env.mon_snaps[i])
-      $display("  snapshot %0d: window ended at slot %0d, %0d orbits, %0d events, %0d errored", i,
-               env.mon_snaps[i].slot, env.mon_snaps[i].window_orbits,
-               env.mon_snaps[i].value[RegMonEvents], env.mon_snaps[i].value[RegMonErrors]);
+      $display(
+          "  snapshot %0d: window ended at slot %0d, %0d orbits, %0d events, %0d errored",
+          i,
+          env.mon_snaps[i].slot,
+          env.mon_snaps[i].window_orbits,
+          env.mon_snaps[i].value[RegMonEvents],
+          env.mon_snaps[i].value[RegMonErrors]
+      );
     env.check(env.mon_snaps.size() == 10, $sformatf("%0d snapshots", env.mon_snaps.size()));
-    env.check(mon_checked == env.mon_snaps.size(), $sformatf("%0d of %0d snapshots compared",
-                                                             mon_checked, env.mon_snaps.size()));
+    env.check(mon_checked == env.mon_snaps.size(), $sformatf(
+              "%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
     env.check(env.errored_read != 0, "no errored event");
     check_latency();
     counters_check();

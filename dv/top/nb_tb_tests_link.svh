@@ -12,9 +12,9 @@ class nb_link_tests extends nb_tests;
   task run_link(string name);
     case (name)
       "uc3_random": uc3_random();
-      "uc3_tower": uc3_tower();
-      "spy_start": spy_start();
-      "mon_stop": mon_stop();
+      "uc3_tower":  uc3_tower();
+      "spy_start":  spy_start();
+      "mon_stop":   mon_stop();
       default: begin
         $display("TEST FAILED: unknown link test %s", name);
         $fatal(1, "unknown test");
@@ -46,8 +46,9 @@ class nb_link_tests extends nb_tests;
     crossing = env.upstream_crossing(slot);
     if (crossing < env.quiet_len + 10 || crossing > env.orbit_len - 10) return 0;
     foreach (keep_out[i]) if (slot > keep_out[i] - 10 && slot < keep_out[i] + 12) return 0;
-    for (longint near = slot - 2; near <= slot + 2; near++)
+    for (longint near = slot - 2; near <= slot + 2; near++) begin
       if (env.faults.exists(4 * near + link)) return 0;
+    end
     return 1;
   endfunction
 
@@ -65,28 +66,35 @@ class nb_link_tests extends nb_tests;
       if (expected_errored.exists(slot)) continue;
       extra++;
       if (extra <= 5)
-        env.fail($sformatf("%s: slot %0d errored (cause 0x%02h) with no fault planned", what, slot,
-                           env.errored_slots[slot]));
+        env.fail($sformatf(
+                 "%s: slot %0d errored (cause 0x%02h) with no fault planned",
+                 what,
+                 slot,
+                 env.errored_slots[slot]
+                 ));
     end
-    env.check(missing == 0 && extra == 0,
-              $sformatf("%s: %0d planned errored events read clean, %0d unplanned errored events",
-                        what, missing, extra));
+    env.check(missing == 0 && extra == 0, $sformatf(
+              "%s: %0d planned errored events read clean, %0d unplanned errored events",
+              what,
+              missing,
+              extra
+              ));
     $display("%s: %0d errored events, exactly the %0d planned", what, env.errored_slots.num(),
              expected_errored.num());
   endfunction
 
   task restart_check(longint slot);
     wait (env.cycle >= env.base + 4 * slot - 3);
-    env.check(env.restart_slot == slot, $sformatf("restart scheduled at slot %0d, planned %0d",
-                                                  env.restart_slot, slot));
+    env.check(env.restart_slot == slot, $sformatf(
+              "restart scheduled at slot %0d, planned %0d", env.restart_slot, slot));
   endtask
 
   task link_status_check();
     for (int l = 0; l < TbLinks; l++) begin
-      env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F,
-                     $sformatf("LINK_STATUS %0d", l));
-      env.read_check(RegLinkErrors + 12'(4 * l), env.link_errors(l), 32'hFFFF_FFFF,
-                     $sformatf("LINK_ERRORS %0d", l));
+      env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F, $sformatf(
+                     "LINK_STATUS %0d", l));
+      env.read_check(RegLinkErrors + 12'(4 * l), env.link_errors(l), 32'hFFFF_FFFF, $sformatf(
+                     "LINK_ERRORS %0d", l));
     end
   endtask
 
@@ -104,12 +112,19 @@ class nb_link_tests extends nb_tests;
   // use case 3 with random faults on single links and on all links at once, and resyncs in
   // mid-event, over four orbits at full rate
   task uc3_random();
-    fault_e kinds[7] = '{FaultAbsent, FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder,
-                         FaultBeatId, FaultNoLast};
+    fault_e kinds[7] = '{
+        FaultAbsent,
+        FaultMisalign,
+        FaultSkipBeat,
+        FaultLate,
+        FaultBeatOrder,
+        FaultBeatId,
+        FaultNoLast
+    };
     longint resync_slots[$] = '{700, 1900, 3150};
     longint restarts[$];
     longint keep_out[$];
-    int     orbits = 4;
+    int orbits = 4;
     reset_block(0);
     timing(1001, 0, 90, 0, 4'hF);
     env.load_sine();
@@ -156,8 +171,8 @@ class nb_link_tests extends nb_tests;
     env.drain();
     summary_check(6'b011111);
     env.check(resyncs > 0 && all_link_slots > 0, "no resync or no fault on every link");
-    env.check(env.total_events == env.sent_events,
-              $sformatf("%0d events read, %0d sent", env.total_events, env.sent_events));
+    env.check(env.total_events == env.sent_events, $sformatf(
+              "%0d events read, %0d sent", env.total_events, env.sent_events));
     check_errored_slots("uc3_random");
     counters_check();
     check_latency();
@@ -166,8 +181,15 @@ class nb_link_tests extends nb_tests;
   // use case 3 in the tower build: each fault kind, a resync by the pin and one by CTRL.RESYNC
   // in mid-event, then the same faults again in the new numbering
   task uc3_tower();
-    fault_e kinds[7] = '{FaultMisalign, FaultSkipBeat, FaultLate, FaultBeatOrder, FaultAbsent,
-                         FaultNoLast, FaultBeatId};
+    fault_e kinds[7] = '{
+        FaultMisalign,
+        FaultSkipBeat,
+        FaultLate,
+        FaultBeatOrder,
+        FaultAbsent,
+        FaultNoLast,
+        FaultBeatId
+    };
     longint pin_slot = 330;
     longint register_slot = 760;
     longint restarts[2];
@@ -213,8 +235,8 @@ class nb_link_tests extends nb_tests;
     env.stop_run();
     env.drain();
     summary_check(6'b011111);
-    env.check(env.total_events == env.sent_events,
-              $sformatf("%0d events read, %0d sent", env.total_events, env.sent_events));
+    env.check(env.total_events == env.sent_events, $sformatf(
+              "%0d events read, %0d sent", env.total_events, env.sent_events));
     check_errored_slots("uc3_tower");
     counters_check();
     check_latency();
@@ -222,17 +244,25 @@ class nb_link_tests extends nb_tests;
 
   // SPY_START holds bits 8:0 and reads 0 above them, and a readout starts where it points
   task spy_start();
-    bit [31:0] values[$] = '{32'h0000_01FF, 32'hFFFF_FFFF, 32'h0000_0155, 32'hFFFF_FE00,
-                             32'h0000_00AA, 32'h8000_0100, 32'h0000_0200, 32'h0000_0000};
-    int        entries;
+    bit [31:0] values[$] = '{
+        32'h0000_01FF,
+        32'hFFFF_FFFF,
+        32'h0000_0155,
+        32'hFFFF_FE00,
+        32'h0000_00AA,
+        32'h8000_0100,
+        32'h0000_0200,
+        32'h0000_0000
+    };
+    int entries;
     reset_block(0);
     env.read_check(RegSpyStart, 0, 32'hFFFF_FFFF, "SPY_START after reset");
     for (int i = 0; i < 8; i++) values.push_back(env.rng.word());
     env.write(RegSpyLen, 32'h0000_0123);
     foreach (values[i]) begin
       env.write(RegSpyStart, values[i]);
-      env.read_check(RegSpyStart, values[i] & 32'h1FF, 32'hFFFF_FFFF,
-                     $sformatf("SPY_START after writing 0x%08h", values[i]));
+      env.read_check(RegSpyStart, values[i] & 32'h1FF, 32'hFFFF_FFFF, $sformatf(
+                     "SPY_START after writing 0x%08h", values[i]));
       env.read_check(RegSpyLen, 32'h123, 32'hFFFF_FFFF, "SPY_LEN beside SPY_START");
     end
 
@@ -257,8 +287,8 @@ class nb_link_tests extends nb_tests;
     env.check(env.spy_reading, "readout was refused");
     while (env.spy_beats.size() != 0 && env.cycle < env.watchdog) env.wait_cycles(1);
     poll(RegSpyStatus, 2, 0, 100, "readout end");
-    env.check(env.spy_beats_checked == 7 * SpyBeats,
-              $sformatf("%0d readout beats checked", env.spy_beats_checked));
+    env.check(env.spy_beats_checked == 7 * SpyBeats, $sformatf(
+              "%0d readout beats checked", env.spy_beats_checked));
     env.read_check(RegSpyStart, 13, 32'hFFFF_FFFF, "SPY_START after the readout");
     env.stop_run();
     env.drain();
@@ -269,13 +299,13 @@ class nb_link_tests extends nb_tests;
   // MON_WINDOW = 0 stops the monitor at the next window start, a restart while stopped takes no
   // snapshot, and a length written while stopped starts at the next orbit start
   task mon_stop();
-    int             orbit_slots = 200;
-    longint         restart;
-    longint         resume;
-    int             stopped_snaps;
-    bit [31:0]      data;
-    bit [31:0]      held[bit [11:0]];
-    nb_mon_snapshot last;
+    int                    orbit_slots = 200;
+    longint                restart;
+    longint                resume;
+    int                    stopped_snaps;
+    bit             [31:0] data;
+    bit             [31:0] held              [bit [11:0]];
+    nb_mon_snapshot        last;
     reset_block(0);
     timing(orbit_slots, 0, 80, 0, LinkEnAll);
     env.load_sine();
@@ -314,35 +344,38 @@ class nb_link_tests extends nb_tests;
 
     // a restart while stopped, then a new length
     command_at(RegCtrl, CtrlEnable | CtrlResync, restart - 6, 1);
-    env.check(env.restart_slot == restart, $sformatf("CTRL.RESYNC restart at slot %0d",
-                                                     env.restart_slot));
+    env.check(env.restart_slot == restart, $sformatf(
+              "CTRL.RESYNC restart at slot %0d", env.restart_slot));
     wait (env.cycle >= env.base + 4 * (resume - 150));
     env.write(RegMonWindow, 2);
 
     // stopped until the next orbit start: no snapshot, no cause, every register held
     wait (env.cycle >= env.base + 4 * (resume - 30));
-    env.check(env.mon_snaps.size() == stopped_snaps,
-              $sformatf("%0d snapshots taken while stopped", env.mon_snaps.size() - stopped_snaps));
+    env.check(env.mon_snaps.size() == stopped_snaps, $sformatf(
+              "%0d snapshots taken while stopped", env.mon_snaps.size() - stopped_snaps));
     foreach (held[addr])
-      env.read_check(addr, held[addr], 32'hFFFF_FFFF,
-                     $sformatf("snapshot register 0x%03h while stopped", addr));
+      env.read_check(addr, held[addr], 32'hFFFF_FFFF, $sformatf(
+                     "snapshot register 0x%03h while stopped", addr));
     env.read_check(RegIntCause, 0, 32'h20, "MON_SNAPSHOT while stopped");
 
     // the window from the orbit start counts its own events only
     wait (env.cycle >= env.base + 4 * (resume + 2 * orbit_slots + 60));
-    env.check(env.mon_snaps.size() == stopped_snaps + 1,
-              $sformatf("%0d snapshots after the stop", env.mon_snaps.size() - stopped_snaps));
+    env.check(env.mon_snaps.size() == stopped_snaps + 1, $sformatf(
+              "%0d snapshots after the stop", env.mon_snaps.size() - stopped_snaps));
     if (env.mon_snaps.size() > stopped_snaps) begin
       nb_mon_snapshot resumed;
       resumed = env.mon_snaps[stopped_snaps];
-      env.check(resumed.slot == resume + 2 * orbit_slots,
-                $sformatf("first window after the stop ended at slot %0d", resumed.slot));
-      env.check(resumed.value[RegMonEvents] == 2 * (orbit_slots - 80),
-                $sformatf("%0d events in the first window after the stop, %0d sent",
-                          resumed.value[RegMonEvents], 2 * (orbit_slots - 80)));
-      env.check(resumed.value[RegMonSeq] == last.value[RegMonSeq] + 1,
-                $sformatf("MON_SEQ %0d after the stop, %0d before", resumed.value[RegMonSeq],
-                          last.value[RegMonSeq]));
+      env.check(resumed.slot == resume + 2 * orbit_slots, $sformatf(
+                "first window after the stop ended at slot %0d", resumed.slot));
+      env.check(resumed.value[RegMonEvents] == 2 * (orbit_slots - 80), $sformatf(
+                "%0d events in the first window after the stop, %0d sent",
+                resumed.value[RegMonEvents],
+                2 * (orbit_slots - 80)
+                ));
+      env.check(
+          resumed.value[RegMonSeq] == last.value[RegMonSeq] + 1, $sformatf(
+          "MON_SEQ %0d after the stop, %0d before", resumed.value[RegMonSeq], last.value[RegMonSeq]
+          ));
     end
     wait (env.cycle >= env.base + 4 * (env.last_slot - 10));
     mon_run = 0;
@@ -350,8 +383,8 @@ class nb_link_tests extends nb_tests;
     env.drain();
     print_summary();
     $display("%0d snapshots taken, %0d compared", env.mon_snaps.size(), mon_checked);
-    env.check(mon_checked == env.mon_snaps.size(), $sformatf("%0d of %0d snapshots compared",
-                                                             mon_checked, env.mon_snaps.size()));
+    env.check(mon_checked == env.mon_snaps.size(), $sformatf(
+              "%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
     check_latency();
     counters_check();
   endtask

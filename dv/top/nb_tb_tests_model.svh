@@ -8,12 +8,12 @@ typedef struct {
 class nb_tests_model;
   nb_tests tests;
   nb_env   env;
-  copy_t   copies[$];
-  longint  epoch_changes[$];
+  copy_t   copies        [$];
+  longint  epoch_changes [$];
   bit      watching;
   longint  meeting_cycles[$];
   int      meeting_epochs[$];
-  string   meeting_names[$];
+  string   meeting_names [$];
 
   function new(nb_tests tests);
     this.tests = tests;
@@ -26,8 +26,9 @@ class nb_tests_model;
 
   // the next slot at or after the given one in which the window opens, in the numbering known now
   function longint window_opens(longint slot);
-    for (longint s = slot; s < slot + 2 * OrbitLenMax; s++)
+    for (longint s = slot; s < slot + 2 * OrbitLenMax; s++) begin
       if (env.window_open(s) && !env.window_open(s - 1)) return s;
+    end
     env.fail($sformatf("no quiet window after slot %0d", slot));
     return slot;
   endfunction
@@ -37,8 +38,8 @@ class nb_tests_model;
     longint restart;
     // the first read cycle at or after t + RESYNC_DELAY
     restart = (t + env.resync_delay - env.base + 3) / 4;
-    env.check(t > env.cycle + 1 && env.base + 4 * restart - 32 > env.cycle,
-              $sformatf("resync at cycle %0d planned too late", t));
+    env.check(t > env.cycle + 1 && env.base + 4 * restart - 32 > env.cycle, $sformatf(
+              "resync at cycle %0d planned too late", t));
     env.upstream_restarts.push_back(restart);
     env.resync.pulses.push_back(t);
     return restart;
@@ -50,11 +51,11 @@ class nb_tests_model;
 
   // a model that differs from the one in the shadow in a few trees, the bias and the cuts
   function nb_ensemble variant(int trees);
-    nb_ensemble  model = new();
-    bit [1023:0] record;
-    bit [63:0]   cuts[32];
-    row_t        row;
-    bit          picked[int];
+    nb_ensemble          model = new();
+    bit         [1023:0] record;
+    bit         [  63:0] cuts          [32];
+    row_t                row;
+    bit                  picked        [int];
     while (picked.num() < trees) begin
       int t = int'(env.rng.below(env.num_trees));
       if (picked.exists(t)) continue;
@@ -129,16 +130,16 @@ class nb_tests_model;
     env.load_model(variant(8));
     opens = window_opens(now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
-    pulse = env.base + 4 * opens + 100;
+    pulse   = env.base + 4 * opens + 100;
     restart = resync_at(pulse);
-    env.check(restart == opens + 30, $sformatf("restart at slot %0d, window opened at %0d", restart,
-                                               opens));
+    env.check(restart == opens + 30, $sformatf(
+              "restart at slot %0d, window opened at %0d", restart, opens));
     wait (env.cycle >= pulse + 6);
     env.check(env.commit.copying && env.restart_slot == restart,
               "the copy is not running with the restart scheduled");
     env.check_status();
     wait (env.cycle >= env.base + 4 * restart - 1);
-    events_before = env.events_read;
+    events_before  = env.events_read;
     errored_before = env.errored_read;
     wait (env.cycle >= env.base + 4 * restart + 1);
     env.check(env.commit.aborts == 1 && env.commit.pending && !env.commit.copying,
@@ -151,8 +152,11 @@ class nb_tests_model;
     // crossings 0 to 99 of the new numbering, read with the old bank
     wait (env.cycle >= env.base + 4 * (restart + 100) + 1);
     env.check(env.events_read - events_before == 100 && env.errored_read == errored_before,
-              $sformatf("%0d events, %0d errored, between the restart and the next window",
-                        env.events_read - events_before, env.errored_read - errored_before));
+              $sformatf(
+              "%0d events, %0d errored, between the restart and the next window",
+              env.events_read - events_before,
+              env.errored_read - errored_before
+              ));
     env.check(nbm_epoch() == 1, "epoch changed before the retry");
 
     wait_commits(2);
@@ -162,8 +166,8 @@ class nb_tests_model;
     env.stop_run();
     env.drain();
     tests.print_summary();
-    env.check(env.commit.aborts == 1 && env.commit.dones == 2,
-              $sformatf("%0d aborts and %0d commits", env.commit.aborts, env.commit.dones));
+    env.check(env.commit.aborts == 1 && env.commit.dones == 2, $sformatf(
+              "%0d aborts and %0d commits", env.commit.aborts, env.commit.dones));
     env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
     env.check_status();
     tests.check_latency();
@@ -172,11 +176,11 @@ class nb_tests_model;
 
   // traffic through every window slot while copies run and the bank flips in each slot phase
   task commit_traffic();
-    int     orbit_slots = 500;
-    int     window_start = 200;
-    int     window_len = 150;
-    int     phases_seen[int];
-    int     during_copy;
+    int        orbit_slots = 500;
+    int        window_start = 200;
+    int        window_len = 150;
+    int        phases_seen        [int];
+    int        during_copy;
     bit [31:0] value;
     tests.reset_block(0);
     tests.timing(orbit_slots, window_start, window_len, 0, LinkEnAll);
@@ -213,9 +217,11 @@ class nb_tests_model;
       env.check(env.commit.pending_from < env.commit.epoch_change + LatencySpec - 2,
                 "request came after the in-flight rule allowed the copy");
       while (!env.commit.copying) env.wait_cycles(1);
-      env.check(env.commit.copy_start == env.commit.epoch_change + LatencySpec - 2,
-                $sformatf("back-to-back copy starts at cycle %0d, epoch changed at %0d",
-                          env.commit.copy_start, env.commit.epoch_change));
+      env.check(env.commit.copy_start == env.commit.epoch_change + LatencySpec - 2, $sformatf(
+                "back-to-back copy starts at cycle %0d, epoch changed at %0d",
+                env.commit.copy_start,
+                env.commit.epoch_change
+                ));
       wait_commits(env.commit.dones + 1);
     end
     env.stop_run();
@@ -224,28 +230,28 @@ class nb_tests_model;
     tests.print_summary();
 
     // epoch changes in every phase, and events read during a copy use the old bank unerrored
-    env.check(env.commit.dones == 7 && env.commit.aborts == 0,
-              $sformatf("%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
-    env.check(epoch_changes.size() == 7 && copies.size() == 7,
-              $sformatf("%0d copies and %0d epoch changes seen", copies.size(),
-                        epoch_changes.size()));
-    foreach (epoch_changes[i]) phases_seen[int'((epoch_changes[i] - env.base) % 4)] = 1;
-    env.check(phases_seen.num() == 4, $sformatf("epoch changed in %0d slot phases",
-                                                phases_seen.num()));
+    env.check(env.commit.dones == 7 && env.commit.aborts == 0, $sformatf(
+              "%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
+    env.check(epoch_changes.size() == 7 && copies.size() == 7, $sformatf(
+              "%0d copies and %0d epoch changes seen", copies.size(), epoch_changes.size()));
+    foreach (epoch_changes[i]) phases_seen[int'((epoch_changes[i]-env.base)%4)] = 1;
+    env.check(phases_seen.num() == 4, $sformatf(
+              "epoch changed in %0d slot phases", phases_seen.num()));
     foreach (env.board.kept[slot]) begin
-      longint read = env.base + 4 * slot;
-      int     epoch = 0;
+      longint    read = env.base + 4 * slot;
+      int        epoch = 0;
       observed_t seen = env.board.kept[slot];
       foreach (epoch_changes[i]) if (epoch_changes[i] < read) epoch = i + 1;
-      env.check(seen.epoch == 8'(epoch),
-                $sformatf("slot %0d read at cycle %0d has epoch %0d, %0d expected", slot, read,
-                          seen.epoch, epoch));
-      for (int i = 1; i < copies.size(); i++)
+      env.check(
+          seen.epoch == 8'(epoch), $sformatf(
+          "slot %0d read at cycle %0d has epoch %0d, %0d expected", slot, read, seen.epoch, epoch));
+      for (int i = 1; i < copies.size(); i++) begin
         if (read >= copies[i].start && read <= copies[i].last_row + 1) begin
           during_copy++;
-          env.check(seen.error === 1'b0,
-                    $sformatf("slot %0d read during copy %0d is errored", slot, i));
+          env.check(seen.error === 1'b0, $sformatf(
+                    "slot %0d read during copy %0d is errored", slot, i));
         end
+      end
     end
     $display("%0d events read during the copies after the first", during_copy);
     env.check(during_copy > 6 * 60, $sformatf("only %0d events read during copies", during_copy));
@@ -279,7 +285,7 @@ class nb_tests_model;
     env.load_model(variant(12));
     opens = window_opens(now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 6, 1);
-    aborts = env.commit.aborts;
+    aborts  = env.commit.aborts;
     restart = resync_at(env.base + 4 * opens + 81);
     wait_commits(2);
     env.check(env.commit.aborts == aborts + 1, "a restart in mid-copy did not abort");
@@ -291,10 +297,10 @@ class nb_tests_model;
     env.load_model(variant(12));
     opens = window_opens(now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 10, 1);
-    aborts = env.commit.aborts;
+    aborts  = env.commit.aborts;
     restart = resync_at(env.base + 4 * (opens - 3) + 2);
-    env.check(restart == opens + 3, $sformatf("restart at slot %0d, window opens at %0d", restart,
-                                              opens));
+    env.check(restart == opens + 3, $sformatf(
+              "restart at slot %0d, window opens at %0d", restart, opens));
     wait (env.cycle >= env.base + 4 * (opens + 1) + 1);
     env.check(env.commit.pending && !env.commit.copying, "copy started with a restart scheduled");
     env.check_status();
@@ -326,8 +332,8 @@ class nb_tests_model;
     env.start_run(2, 1);
     restart = resync_at(env.base + 4 * (orbit_slots + 20) + 1);
     wait (env.cycle >= env.base + 4 * (restart + 61));
-    env.check(env.commit.aborts == aborts + 3, $sformatf("%0d aborts in short windows",
-                                                         env.commit.aborts - aborts));
+    env.check(env.commit.aborts == aborts + 3, $sformatf(
+              "%0d aborts in short windows", env.commit.aborts - aborts));
     env.read_check(RegAbortCount, nbm_abort_count(), 32'hFFFF, "ABORT_COUNT in short windows");
     env.read_check(RegIntCause, 32'h2, 32'h3, "INT_CAUSE after short windows");
     env.last_slot = restart + 200;
@@ -338,14 +344,14 @@ class nb_tests_model;
     // the pending commit completes in a long window
     env.write(RegQuietLen, 90);
     env.first_slot = 90;
-    env.last_slot = orbit_slots + 100;
+    env.last_slot  = orbit_slots + 100;
     env.start_run(3, 0);
     env.stop_run();
     env.drain();
     tests.print_summary();
     env.check(env.commit.dones == 5, $sformatf("%0d commits", env.commit.dones));
-    env.check(env.total_events == env.sent_events, $sformatf("%0d events read, %0d sent",
-                                                             env.total_events, env.sent_events));
+    env.check(env.total_events == env.sent_events, $sformatf(
+              "%0d events read, %0d sent", env.total_events, env.sent_events));
     env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
     tests.check_latency();
     tests.counters_check();
@@ -436,7 +442,7 @@ class nb_tests_model;
     fork
       begin
         env.wait_cycles(2);
-        for (int c = 1; c <= 6; c++)
+        for (int c = 1; c <= 6; c++) begin
           foreach (env.links[l]) begin
             beat_t beat;
             beat.valid = 1;
@@ -446,6 +452,7 @@ class nb_tests_model;
             beat.last = c % 4 == 3;
             void'(env.links[l].place(env.cycle + c, beat));
           end
+        end
         env.resync.pulses.push_back(env.cycle + 2);
       end
     join_none
@@ -491,8 +498,8 @@ class nb_tests_model;
     env.stop_run();
     env.drain();
     tests.print_summary();
-    env.check(env.cause_count[CauseModel] == 200, $sformatf("%0d events with the model cause",
-                                                             env.cause_count[CauseModel]));
+    env.check(env.cause_count[CauseModel] == 200, $sformatf(
+              "%0d events with the model cause", env.cause_count[CauseModel]));
     env.check(env.commit.dones == 1, $sformatf("%0d commits after the reset", env.commit.dones));
     tests.counters_check();
     env.check_status();
@@ -501,7 +508,7 @@ class nb_tests_model;
   // RESYNC_DELAY at its minimum with a lead-3 link, and resyncs in each slot phase
   task lead3_resync();
     int     orbit_slots = 1000;
-    int     phases[4] = '{3, 0, 1, 2};
+    int     phases                        [4] = '{3, 0, 1, 2};
     longint restart;
     int     resync_delay = ResyncDelayMin;
     int     start_phase = 1;
@@ -533,18 +540,17 @@ class nb_tests_model;
       wait (env.cycle >= env.base + 4 * (restart + 30));
       env.check(env.crossing_at(restart) == 0 && env.restart_slot < 0, "restart did not happen");
       if (phases[k] == 3) begin
-        env.check(env.errored_read == errored,
-                  $sformatf("%0d events errored by a resync between records",
-                            env.errored_read - errored));
+        env.check(env.errored_read == errored, $sformatf(
+                  "%0d events errored by a resync between records", env.errored_read - errored));
         for (int l = 0; l < 4; l++) begin
           env.check((env.link_status(l) & 32'h3710) == (32'h600 | 32'(env.lead[l]) << 12),
                     $sformatf("alignment model has link %0d at 0x%08h", l, env.link_status(l)));
-          env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F,
-                         $sformatf("LINK_STATUS %0d after a resync between records", l));
+          env.read_check(RegLinkStatus + 12'(4 * l), env.link_status(l), 32'h371F, $sformatf(
+                         "LINK_STATUS %0d after a resync between records", l));
         end
       end else
-        env.check(env.cause_count[CauseResync] > flagged,
-                  $sformatf("no record flagged by a resync in phase %0d", phases[k]));
+        env.check(env.cause_count[CauseResync] > flagged, $sformatf(
+                  "no record flagged by a resync in phase %0d", phases[k]));
     end
     env.last_slot = now_slot() + 20;
     env.stop_run();
@@ -559,8 +565,8 @@ class nb_tests_model;
                  output nb_apb_txn txn);
     int waits;
     waits = !write && addr == RegModelData ? 1 : 0;
-    env.check(env.cycle < target - 12, $sformatf("access to 0x%03h for cycle %0d planned too late",
-                                                 addr, target));
+    env.check(env.cycle < target - 12, $sformatf(
+              "access to 0x%03h for cycle %0d planned too late", addr, target));
     wait (env.cycle >= target - 12);
     env.wait_apb_idle();
     wait (env.cycle >= target - 2 - waits);
@@ -571,9 +577,9 @@ class nb_tests_model;
     txn.strb = 4'hF;
     env.apb.push(txn);
     wait (txn.done);
-    env.check(txn.done_cycle == target,
-              $sformatf("access to 0x%03h completed in cycle %0d, planned %0d", addr,
-                        txn.done_cycle, target));
+    env.check(txn.done_cycle == target, $sformatf(
+              "access to 0x%03h completed in cycle %0d, planned %0d", addr, txn.done_cycle, target
+              ));
   endtask
 
   // A request in phase 0 of a window slot starts the copy in phase 1, so the epoch changes in a
@@ -587,9 +593,12 @@ class nb_tests_model;
 
   // an epoch change in a read cycle, checked once its decisions are out
   function void meeting(longint change, string what);
-    env.check((change - env.base) % 4 == 0 && env.commit.epoch_change == change,
-              $sformatf("%s: the epoch changed in cycle %0d, not in the read cycle %0d", what,
-                        env.commit.epoch_change, change));
+    env.check((change - env.base) % 4 == 0 && env.commit.epoch_change == change, $sformatf(
+              "%s: the epoch changed in cycle %0d, not in the read cycle %0d",
+              what,
+              env.commit.epoch_change,
+              change
+              ));
     meeting_cycles.push_back(change);
     meeting_epochs.push_back(env.commit.dones - 1);
     meeting_names.push_back(what);
@@ -605,37 +614,46 @@ class nb_tests_model;
       slot = (meeting_cycles[i] - env.base) / 4;
       old_epoch = meeting_epochs[i];
       if (!env.board.kept.exists(slot) || !env.board.kept.exists(slot + 1)) begin
-        env.fail($sformatf("%s: no decisions kept for slots %0d and %0d", meeting_names[i], slot,
-                           slot + 1));
+        env.fail($sformatf(
+                 "%s: no decisions kept for slots %0d and %0d", meeting_names[i], slot, slot + 1));
         continue;
       end
       earlier = env.board.kept[slot];
-      later = env.board.kept[slot+1];
-      env.check(earlier.epoch == 8'(old_epoch) && later.epoch == 8'(old_epoch + 1),
-                $sformatf("%s: slots %0d and %0d have epochs %0d and %0d, expected %0d and %0d",
-                          meeting_names[i], slot, slot + 1, earlier.epoch, later.epoch, old_epoch,
-                          old_epoch + 1));
+      later   = env.board.kept[slot+1];
+      env.check(earlier.epoch == 8'(old_epoch) && later.epoch == 8'(old_epoch + 1), $sformatf(
+                "%s: slots %0d and %0d have epochs %0d and %0d, expected %0d and %0d",
+                meeting_names[i],
+                slot,
+                slot + 1,
+                earlier.epoch,
+                later.epoch,
+                old_epoch,
+                old_epoch + 1
+                ));
       if (old_epoch == 0)
-        env.check(earlier.error === 1'b1 && later.error === 1'b0,
-                  $sformatf("%s: error bits %0d and %0d around the first epoch change",
-                            meeting_names[i], earlier.error, later.error));
+        env.check(earlier.error === 1'b1 && later.error === 1'b0, $sformatf(
+                  "%s: error bits %0d and %0d around the first epoch change",
+                  meeting_names[i],
+                  earlier.error,
+                  later.error
+                  ));
     end
   endfunction
 
   // CTRL, MODEL_DATA and SPY_CTRL accesses in the cycle in which the epoch changes and an event
   // is read
   task commit_meet();
-    int        orbit_slots = 500;
-    int        window_start = 200;
-    int        window_len = 160;
-    longint    change;
-    longint    window;
-    nb_apb_txn txn;
-    int        value;
-    int        entries;
-    int        epoch;
-    bit [31:0] bias_word;
-    longint    play_slot;
+    int               orbit_slots = 500;
+    int               window_start = 200;
+    int               window_len = 160;
+    longint           change;
+    longint           window;
+    nb_apb_txn        txn;
+    int               value;
+    int               entries;
+    int               epoch;
+    bit        [31:0] bias_word;
+    longint           play_slot;
     tests.reset_block(0);
     tests.timing(orbit_slots, window_start, window_len, 0, LinkEnAll);
     env.load_sine();
@@ -661,9 +679,11 @@ class nb_tests_model;
               "CTRL.COMMIT in the cycle of the epoch change did not make a commit pending");
     env.check_status();
     wait_commits(2);
-    env.check(env.commit.copy_start == change + LatencySpec - 2,
-              $sformatf("the second copy started in cycle %0d, the epoch changed in %0d",
-                        env.commit.copy_start, change));
+    env.check(env.commit.copy_start == change + LatencySpec - 2, $sformatf(
+              "the second copy started in cycle %0d, the epoch changed in %0d",
+              env.commit.copy_start,
+              change
+              ));
 
     // a MODEL_DATA write is taken into the shadow and reaches the bank with the next commit
     env.load_model(variant(8));
@@ -689,9 +709,8 @@ class nb_tests_model;
     change = env.commit.last_row + 1;
     access_at(0, RegModelData, 0, change, txn);
     meeting(change, "MODEL_DATA read");
-    env.check(txn.err && txn.rdata == 0,
-              $sformatf("MODEL_DATA read during the last row: 0x%08h error %0d", txn.rdata,
-                        txn.err));
+    env.check(txn.err && txn.rdata == 0, $sformatf(
+              "MODEL_DATA read during the last row: 0x%08h error %0d", txn.rdata, txn.err));
     env.read_check(RegModelAddr, RowBias << 4 | 1, 32'h1FFF, "MODEL_ADDR after the refused read");
 
     // one that starts its access in the cycle of the epoch change is answered
@@ -703,9 +722,12 @@ class nb_tests_model;
     access_at(0, RegModelData, 0, change + 1, txn);
     meeting(change, "MODEL_DATA read after the last row");
     void'(nbm_reg_read(int'(RegModelData), value));
-    env.check(!txn.err && txn.rdata == 32'(value),
-              $sformatf("MODEL_DATA read after the last row: 0x%08h error %0d, model 0x%08h",
-                        txn.rdata, txn.err, value));
+    env.check(!txn.err && txn.rdata == 32'(value), $sformatf(
+              "MODEL_DATA read after the last row: 0x%08h error %0d, model 0x%08h",
+              txn.rdata,
+              txn.err,
+              value
+              ));
     env.read_check(RegModelAddr, RowBias << 4 | 2, 32'h1FFF, "MODEL_ADDR after the read");
 
     // SPY_CTRL.ARM: the event read in the same cycle is not captured and committed is cleared
@@ -720,8 +742,8 @@ class nb_tests_model;
     tests.spy_stopped_wait(400, "capture stop after the arm");
     tests.spy_status_check(4'h2, "SPY_STATUS after an arm at the epoch change");
     entries = env.spy_ring.size();
-    env.check(entries == 30 && env.spy_ring[0].slot == (change - env.base) / 4 + 1,
-              $sformatf("%0d entries, the first from slot %0d", entries, env.spy_ring[0].slot));
+    env.check(entries == 30 && env.spy_ring[0].slot == (change - env.base) / 4 + 1, $sformatf(
+              "%0d entries, the first from slot %0d", entries, env.spy_ring[0].slot));
     tests.spy_readout(0, entries, 100);
 
     // SPY_CTRL.STOP: the event read in the same cycle is the last one captured
@@ -730,16 +752,21 @@ class nb_tests_model;
     tests.command_at(RegSpyCtrl, SpyArm, window + 1, 2);
     commit_on_read(window + 5);
     change = env.commit.last_row + 1;
-    epoch = env.commit.dones;
+    epoch  = env.commit.dones;
     access_at(1, RegSpyCtrl, SpyStop, change, txn);
     meeting(change, "SPY_CTRL.STOP");
     tests.spy_stopped_wait(400, "capture stop at the epoch change");
     tests.spy_status_check(4'h2, "SPY_STATUS after a stop at the epoch change");
     entries = env.spy_ring.size();
-    env.check(entries != 0 && env.spy_ring[entries-1].slot == (change - env.base) / 4 &&
+    env.check(
+        entries != 0 && env.spy_ring[entries-1].slot == (change - env.base) / 4 &&
               env.spy_ring[entries-1].epoch == 8'(epoch),
-              $sformatf("%0d entries, the last from slot %0d with epoch %0d", entries,
-                        env.spy_ring[entries-1].slot, env.spy_ring[entries-1].epoch));
+        $sformatf(
+        "%0d entries, the last from slot %0d with epoch %0d",
+        entries,
+        env.spy_ring[entries-1].slot,
+        env.spy_ring[entries-1].epoch
+        ));
     tests.spy_readout(0, entries, 100);
 
     // SPY_CTRL.PLAY in a read cycle: that event is live, the next slot is dropped
@@ -759,14 +786,15 @@ class nb_tests_model;
     tests.print_summary();
     check_meetings();
     env.check(env.board.replayed == 20, $sformatf("%0d replayed decisions", env.board.replayed));
-    env.check(env.board.kept.exists(play_slot) && env.board.kept[play_slot].playback === 1'b0 &&
-              !env.board.kept.exists(play_slot + 1) &&
-              env.board.kept.exists(play_slot + 2) && env.board.kept[play_slot+2].playback === 1'b1,
-              $sformatf("decisions around the PLAY in slot %0d", play_slot));
-    env.check(meeting_cycles.size() == 6, $sformatf("%0d accesses met an epoch change",
-                                                    meeting_cycles.size()));
-    env.check(env.commit.dones == 8 && env.commit.aborts == 0,
-              $sformatf("%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
+    env.check(env.board.kept.exists(play_slot
+              ) && env.board.kept[play_slot].playback === 1'b0 && !env.board.kept.exists(
+              play_slot + 1) && env.board.kept.exists(play_slot + 2
+              ) && env.board.kept[play_slot+2].playback === 1'b1, $sformatf(
+              "decisions around the PLAY in slot %0d", play_slot));
+    env.check(meeting_cycles.size() == 6, $sformatf(
+              "%0d accesses met an epoch change", meeting_cycles.size()));
+    env.check(env.commit.dones == 8 && env.commit.aborts == 0, $sformatf(
+              "%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
     tests.check_latency();
     tests.counters_check();
     env.check_status();
@@ -775,8 +803,14 @@ class nb_tests_model;
   // the tower build has no HT_THRESHOLD, DR2_SHIFT or SINE
   task unmapped();
     bit [11:0] addrs[$];
-    addrs = '{RegHtThreshold, RegDr2Shift, RegSine, RegSine + 12'h004, RegSine + 12'h200,
-              RegSine + 12'h3FC};
+    addrs = '{
+        RegHtThreshold,
+        RegDr2Shift,
+        RegSine,
+        RegSine + 12'h004,
+        RegSine + 12'h200,
+        RegSine + 12'h3FC
+    };
     tests.reset_block(0);
     foreach (addrs[i]) begin
       env.refused(1, addrs[i], 32'hFFFF_FFFF);
@@ -808,10 +842,11 @@ class nb_tests_model;
     int top[4];
     for (int i = 0; i < 16; i++) begin
       int rank = 0;
-      for (int j = 0; j < 16; j++)
+      for (int j = 0; j < 16; j++) begin
         if (payload[64*j+:16] > payload[64*i+:16] ||
             (payload[64*j+:16] == payload[64*i+:16] && j < i))
           rank++;
+      end
       if (rank < 4) top[rank] = i;
     end
     for (int k = 0; k < 6; k++) begin
@@ -830,7 +865,7 @@ class nb_tests_model;
   // four leading objects within radius codes of a random centre, in random object slots
   function bit [1023:0] cluster_event(int radius);
     bit [1023:0] payload;
-    int          slot_of[16];
+    int          slot_of [16];
     int          eta0;
     int          phi0;
     foreach (slot_of[i]) slot_of[i] = i;
@@ -846,7 +881,7 @@ class nb_tests_model;
     for (int i = 0; i < 16; i++) begin
       bit [63:0] object = {env.rng.word(), env.rng.word()};
       if (i < 4) begin
-        object[15:0] = 16'(60000 - 10000 * i - int'(env.rng.below(1000)));
+        object[15:0]  = 16'(60000 - 10000 * i - int'(env.rng.below(1000)));
         object[27:16] = 12'(eta0 + int'(env.rng.below(2 * radius + 1)) - radius);
         object[39:28] = 12'(phi0 + int'(env.rng.below(2 * radius + 1)) - radius);
       end else object[15:0] = 16'(env.rng.below(5000));
@@ -858,12 +893,12 @@ class nb_tests_model;
   // DR2_SHIFT at 0, 4, 9 and 15, each tree sitting on the deltaR codes of one target event
   task dr2_shift();
     int          orbit_slots = 600;
-    int          shifts[4] = '{0, 4, 9, 15};
-    int          radius[4] = '{90, 360, 2036, 2047};
-    bit [1023:0] targets[4][$];
-    bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
+    int          shifts            [ 4] = '{0, 4, 9, 15};
+    int          radius            [ 4] = '{90, 360, 2036, 2047};
+    bit [1023:0] targets           [ 4]                          [$];
+    bit [1023:0] trees             [];
+    int          bias              [ 4];
+    bit [  63:0] cuts              [32];
     int          probed;
     int          separated;
     tests.reset_block(0);
@@ -875,7 +910,7 @@ class nb_tests_model;
     trees = new[env.num_trees];
     for (int t = 0; t < int'(env.num_trees); t++) begin
       int          segment = t * 4 / int'(env.num_trees);
-      int          codes[6];
+      int          codes                                   [6];
       int          node = 0;
       bit [1023:0] record;
       bit [1023:0] target = cluster_event(radius[segment]);
@@ -905,15 +940,20 @@ class nb_tests_model;
       int          segment = t * 4 / int'(env.num_trees);
       bit [1023:0] target = targets[segment][t%targets[segment].size()];
       bit [1023:0] features;
-      int          codes[6];
+      int          codes                                                [6];
       int          leaf;
       dr2_codes(target, shifts[segment], codes);
       nbm_reg_write(int'(RegDr2Shift), shifts[segment]);
       nbm_features(target, features);
-      for (int k = 0; k < 6; k++)
-        env.check(int'(features[16*(FeatDr2Base+k)+:16]) == codes[k],
-                  $sformatf("target of tree %0d: deltaR code %0d of pair %0d, model %0d", t,
-                            codes[k], k, features[16*(FeatDr2Base+k)+:16]));
+      for (int k = 0; k < 6; k++) begin
+        env.check(int'(features[16*(FeatDr2Base+k)+:16]) == codes[k], $sformatf(
+                  "target of tree %0d: deltaR code %0d of pair %0d, model %0d",
+                  t,
+                  codes[k],
+                  k,
+                  features[16*(FeatDr2Base+k)+:16]
+                  ));
+      end
       leaf = nbm_tree_leaf(trees[t], features);
       for (int step = -1; step <= 1; step += 2) begin
         if (shifts[segment] + step < 0 || shifts[segment] + step > 15) continue;
@@ -951,8 +991,8 @@ class nb_tests_model;
     env.drain();
     tests.print_summary();
     env.check(env.errored_read == 0, "errored events in a clean run");
-    env.check(env.board.decisions == 4 * (orbit_slots - 80), $sformatf("%0d decisions",
-                                                                      env.board.decisions));
+    env.check(env.board.decisions == 4 * (orbit_slots - 80), $sformatf(
+              "%0d decisions", env.board.decisions));
     tests.check_latency();
     tests.counters_check();
   endtask
