@@ -115,8 +115,13 @@ class nb_model_builder;
     int          bias    [4 ];
     bit [  63:0] cuts    [32];
     int          quarter;
+    int          start;
     trees   = new[num_trees];
     quarter = num_trees / 4;
+    // Class 0 must pass the high rail after its positive quarter of trees (phase 0) and end in
+    // range, so a small build starts it closer to the rail.
+    start   = 132072 - 2047 * quarter;
+    if (start < 100000) start = 100000;
     for (int t = 0; t < int'(num_trees); t++) begin
       int value;
       int class_index;
@@ -138,29 +143,33 @@ class nb_model_builder;
       set_class(class_index);
       trees[t] = work;
     end
-    bias = '{100000, 131071, -131067, 131071};
+    bias = '{start, 131071, -131067, 131071};
     random_cuts(cuts, 131072);
     cuts[0] = cut(131071, 1, 0, 0, 0);
     cuts[1] = cut(-131072, 2, 1, 131071, 3);
-    cuts[2] = cut(100000 - quarter, 0, 1, 100001 - quarter, 0);
-    cuts[3] = cut(100000 - quarter, 0, 0, 0, 0);
+    cuts[2] = cut(start - quarter, 0, 1, start + 1 - quarter, 0);
+    cuts[3] = cut(start - quarter, 0, 0, 0, 0);
     cuts[4] = cut(-131071, 2, 0, 0, 0);
     return assemble(trees, bias, cuts);
   endfunction
 
-  // tower build: half the trees sit on one rail and the other half decide whether the sum clamps
+  // tower build: half the trees and the bias sit on one rail, the other half decide whether the
+  // sum clamps
   function nb_ensemble rail(bit high);
     bit [1023:0] trees[];
     int          bias [4 ];
     bit [  63:0] cuts [32];
+    int          leaf;
     trees = new[num_trees];
+    leaf  = high ? 2047 : -2048;
     for (int t = 0; t < int'(num_trees); t++) begin
       work = random_tree();
-      if (t < int'(num_trees) / 2) for (int m = 0; m < 32; m++) set_leaf(m, high ? 2047 : -2048);
+      if (t < int'(num_trees) / 2) for (int m = 0; m < 32; m++) set_leaf(m, leaf);
       set_class(t % 4);
       trees[t] = work;
     end
-    bias = '{0, 0, 0, 0};
+    // the bias stands in for the fixed trees that a build below 128 trees lacks
+    bias = '{(64 - int'(num_trees) / 2) * leaf, 0, 0, 0};
     random_cuts(cuts, 131072);
     cuts[0] = cut(131071, 0, 0, 0, 0);
     cuts[1] = cut(-131071, 0, 0, 0, 0);

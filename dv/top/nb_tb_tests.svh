@@ -370,6 +370,11 @@ class nb_tests;
     counters_check();
   endtask
 
+  // the longest window in crossings that is too short for the copy
+  function int short_window();
+    return (int'(env.num_rows) + 1) / 4;
+  endfunction
+
   // use case 2: a new model about every 2,000 events, with short windows
   task uc2();
     string  names           [$];
@@ -428,12 +433,12 @@ class nb_tests;
               "%0d commits in %0d orbits", expected_epoch, long_orbits));
 
     // short windows: the copy never fits, each window closing counts an abort
-    env.write(RegQuietLen, 60);
+    env.write(RegQuietLen, short_window());
     env.write(RegIntCause, 32'h1F);
     env.cause_seen = 0;
     env.load_model(case_model(names[next_model%names.size()]));
     next_model++;
-    env.first_slot = 60;
+    env.first_slot = short_window();
     env.last_slot  = 2 * orbit_slots - 1;
     env.start_run(2, 1);
     env.stop_run();
@@ -524,12 +529,16 @@ class nb_tests;
   // use case 5: the fitted ensemble against its double-precision scores
   task uc5();
     bit         [1023:0] payloads [ $];
-    real                 reference[ $] [4];
+    real                 reference[ $]  [4];
     nb_ensemble          model;
     int                  trees_in [ 4];
     int                  bias     [ 4];
     bit         [  63:0] cuts     [32];
     real                 worst    [ 4];
+    nb_ensemble          full;
+    bit         [1023:0] dropped  [ $];
+    row_t                fit_rows [int];
+    int                  trees_fit[ 4];
     int                  compared;
     int                  railed;
     int                  flipped;
@@ -564,6 +573,17 @@ class nb_tests;
 
     // class sizes, bias and cuts from the model rows
     model = case_model("ens_fit.hex");
+    full  = new();
+    void'(full.load({cases, "/ens_fit.hex"}));
+    trees_fit = '{0, 0, 0, 0};
+    foreach (full.rows[i]) begin
+      int row = full.rows[i];
+      if (row < RowBias) fit_rows[row] = full.data[i];
+      if (row < RowBias && row % 2 == 1) trees_fit[full.data[i][510:509]]++;
+    end
+    for (int row = 2 * int'(env.num_trees); row + 1 < RowBias; row += 2)
+      if (fit_rows.exists(row) && fit_rows.exists(row + 1))
+        dropped.push_back({fit_rows[row+1], fit_rows[row]});
     trees_in = '{0, 0, 0, 0};
     foreach (model.rows[i]) begin
       int row = model.rows[i];
@@ -590,6 +610,20 @@ class nb_tests;
     env.wait_apb_idle();
     env.write(RegIntEnable, 32'h1F);
     env.load_model(model);
+
+    // The floating-point scores are those of the whole fit. A smaller build is compared with them
+    // less the quantized leaves of the trees it lacks, each within 0.5 of its unquantized leaf,
+    // so the bound is that of the whole fit.
+    if (dropped.size() != 0) begin
+      foreach (payloads[e]) begin
+        bit [1023:0] features;
+        nbm_features(payloads[e], features);
+        foreach (dropped[t]) begin
+          reference[e][nbm_tree_class_of(dropped[t])] -= nbm_tree_leaf(dropped[t], features);
+        end
+      end
+      $display("reference scores less the leaves of %0d trees beyond the build", dropped.size());
+    end
 
     env.lead = '{0, 1, 0, 2};
     env.send_links = 4'hF;
@@ -625,7 +659,7 @@ class nb_tests;
         real bound;
         real error;
         score[c] = int'(score_t'(seen.score[18*c+:18]));
-        bound = 0.5 * trees_in[c];
+        bound = 0.5 * trees_fit[c];
         env.checks++;
         compared++;
         if (score[c] == ScoreMax || score[c] == ScoreMin) begin
@@ -701,7 +735,7 @@ class nb_tests;
           "class %0d: %0d trees, bound %.1f units, largest error %.3f of the bound",
           c,
           trees_in[c],
-          0.5 * trees_in[c],
+          0.5 * trees_fit[c],
           worst[c]
       );
     env.check(compared == 4 * payloads.size(), $sformatf("%0d scores compared", compared));
@@ -712,6 +746,15 @@ class nb_tests;
     int orbit_slots = 2400;
     int window_start = 40;
     int expected_model;
+    int last_old;
+    int first_busy;
+    int busy_slots;
+    // The first copy starts as the window opens and the epoch changes num_rows + 2 cycles later,
+    // after the read of window slot last_old (65 at 128 trees). Window slots from first_busy to
+    // last_old + 3 carry events, then 3 slots stay empty and the rest carry events again.
+    last_old   = (int'(env.num_rows) + 2) / 4;
+    first_busy = last_old > 65 ? last_old - 59 : (last_old > 6 ? 6 : 1);
+    busy_slots = last_old + 4 - first_busy + 80 - (last_old + 7);
     reset_block(0);
     timing(orbit_slots, window_start, 80, 0, 4'hF);
     env.load_sine();
@@ -721,16 +764,15 @@ class nb_tests;
     env.send_links = 4'hF;
     env.first_slot = 4;
     env.last_slot = 2 * orbit_slots + 30;
-    // The first copy starts as the window opens and the epoch changes 263 cycles later, after
-    // the read of window slot 65. Window slots 0 to 5 and 69 to 71 stay empty.
     for (int orbit = 0; orbit < 2; orbit++) begin
       longint opens = orbit * orbit_slots + window_start;
-      for (int k = 6; k <= 68; k++) env.intrude[opens+k] = 1;
-      for (int k = 72; k < 80; k++) env.intrude[opens+k] = 1;
+      for (int k = first_busy; k <= last_old + 3; k++) env.intrude[opens+k] = 1;
+      for (int k = last_old + 7; k < 80; k++) env.intrude[opens+k] = 1;
     end
+    expected_model = window_start + last_old - first_busy + 1;
     env.start_run(0, 1);
     while (env.commit.dones != 1) env.wait_cycles(1);
-    env.check(env.cause_count[CauseModel] == window_start + 60, $sformatf(
+    env.check(env.cause_count[CauseModel] == expected_model, $sformatf(
               "%0d events with the model cause after the first copy", env.cause_count[CauseModel]));
     env.load_model(case_model("ens_rand_6.hex"));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
@@ -739,13 +781,12 @@ class nb_tests;
     env.stop_run();
     env.drain();
     print_summary();
-    expected_model = window_start + 60;
     env.check(env.commit.dones == 2, $sformatf("%0d commits", env.commit.dones));
     env.check(
         env.cause_count[CauseModel] == expected_model, $sformatf(
         "%0d events with the model cause, %0d planned", env.cause_count[CauseModel], expected_model
         ));
-    env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * 71, $sformatf(
+    env.check(env.sent_events == env.last_slot - 4 + 1 - 2 * 80 + 2 * busy_slots, $sformatf(
               "%0d events sent", env.sent_events));
     check_latency();
     counters_check();

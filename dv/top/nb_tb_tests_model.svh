@@ -45,6 +45,16 @@ class nb_tests_model;
     return restart;
   endfunction
 
+  // The pulse, in cycles after a copy start in phase 0, closest to the wanted one whose restart
+  // still ends the window before the last row. It is -1 when the copy is shorter than any
+  // restart that a pulse in it can schedule (below 8 trees).
+  function int pulse_in_copy(int wanted);
+    for (int offset = wanted; offset >= 1; offset--) begin
+      if (4 * ((offset + env.resync_delay + 3) / 4) <= int'(env.num_rows) + 1) return offset;
+    end
+    return -1;
+  endfunction
+
   task wait_commits(int count);
     while (env.commit.dones < count) env.wait_cycles(1);
   endtask
@@ -56,7 +66,10 @@ class nb_tests_model;
     bit         [  63:0] cuts          [32];
     row_t                row;
     bit                  picked        [int];
-    while (picked.num() < trees) begin
+    int                  count;
+    // a small build has fewer trees than asked for, and the draw below would never end
+    count = trees < int'(env.num_trees) ? trees : int'(env.num_trees);
+    while (picked.num() < count) begin
       int t = int'(env.rng.below(env.num_trees));
       if (picked.exists(t)) continue;
       picked[t] = 1;
@@ -114,8 +127,11 @@ class nb_tests_model;
     longint restart;
     int     events_before;
     int     errored_before;
+    int     offset;
+    bit     in_copy;
     tests.reset_block(0);
     tests.timing(orbit_slots, 100, 80, 0, LinkEnAll);
+    env.write(RegResyncDelay, ResyncDelayMin);
     env.load_sine();
     tests.decision_setup(1);
     env.load_model(tests.case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"));
@@ -126,17 +142,28 @@ class nb_tests_model;
     env.start_run(0, 1);
     wait_commits(1);
 
-    // the copy starts as the next window opens, the restart lands 120 cycles into it
+    // The copy starts as the next window opens and the restart lands 120 cycles into it at 128
+    // trees. A copy too short for that gets the restart 2 slots into the window, scheduled before
+    // it opens, so that the restart ends the window before the copy can start.
     env.load_model(variant(8));
     opens = window_opens(now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
-    pulse   = env.base + 4 * opens + 100;
+    offset  = pulse_in_copy(100);
+    in_copy = offset > 0;
+    if (!in_copy) offset = 8 - env.resync_delay;
+    pulse   = env.base + 4 * opens + offset;
     restart = resync_at(pulse);
-    env.check(restart == opens + 30, $sformatf(
+    $display("cycle %0d: restart planned at slot %0d, %0d slots into the window, %s", env.cycle,
+             restart, restart - opens, in_copy ? "in mid-copy" : "before the copy can start");
+    env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
               "restart at slot %0d, window opened at %0d", restart, opens));
-    wait (env.cycle >= pulse + 6);
-    env.check(env.commit.copying && env.restart_slot == restart,
-              "the copy is not running with the restart scheduled");
+    wait (env.cycle >= pulse + 6 && env.cycle > env.base + 4 * opens);
+    if (in_copy)
+      env.check(env.commit.copying && env.restart_slot == restart,
+                "the copy is not running with the restart scheduled");
+    else
+      env.check(env.commit.pending && !env.commit.copying && env.restart_slot == restart,
+                "the commit is not waiting with the restart scheduled");
     env.check_status();
     wait (env.cycle >= env.base + 4 * restart - 1);
     events_before  = env.events_read;
@@ -254,7 +281,9 @@ class nb_tests_model;
       end
     end
     $display("%0d events read during the copies after the first", during_copy);
-    env.check(during_copy > 6 * 60, $sformatf("only %0d events read during copies", during_copy));
+    // every window slot carries an event, and a copy spans num_rows + 3 cycles up to its epoch change
+    env.check(during_copy == 6 * ((int'(env.num_rows) + 3) / 4), $sformatf(
+              "%0d events read during copies", during_copy));
     tests.check_latency();
     tests.counters_check();
     env.check_status();
@@ -268,6 +297,9 @@ class nb_tests_model;
     longint pulse;
     longint restart;
     int     aborts;
+    int     offset;
+    int     short_len;
+    int     pulse_slot;
     tests.reset_block(0);
     tests.timing(orbit_slots, 0, 90, 5, LinkEnAll);
     env.load_sine();
@@ -280,13 +312,16 @@ class nb_tests_model;
     env.start_run(0, 1);
     wait_commits(1);
 
-    // restart 80 cycles into the copy, the new numbering opens a window at once and the copy
-    // starts again there
+    // Restart 80 cycles into the copy, the new numbering opens a window at once and the copy
+    // starts again there. A copy too short for a restart in it gets the restart 2 slots into the
+    // window instead, scheduled before the window opens.
     env.load_model(variant(12));
     opens = window_opens(now_slot() + 16);
-    tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 6, 1);
-    aborts  = env.commit.aborts;
-    restart = resync_at(env.base + 4 * opens + 81);
+    tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 10, 1);
+    aborts = env.commit.aborts;
+    offset = pulse_in_copy(81);
+    if (offset < 0) offset = 8 - env.resync_delay;
+    restart = resync_at(env.base + 4 * opens + offset);
     wait_commits(2);
     env.check(env.commit.aborts == aborts + 1, "a restart in mid-copy did not abort");
     env.check(env.commit.copy_start >= env.base + 4 * restart,
@@ -307,8 +342,10 @@ class nb_tests_model;
     wait_commits(3);
     env.check(env.commit.aborts == aborts + 1, "a window ended by a restart did not abort");
 
-    // a restart in mid-orbit with traffic while the next model loads
-    restart = resync_at(env.base + 4 * (now_slot() + 300));
+    // a restart in mid-orbit with traffic while the next model loads, which takes about 4 slots
+    // per row
+    restart =
+        resync_at(env.base + 4 * (now_slot() + (env.num_rows < 150 ? 2 * env.num_rows : 300)));
     env.load_model(tests.case_model("ens_rand_4.hex"));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     wait_commits(4);
@@ -320,18 +357,22 @@ class nb_tests_model;
     tests.counters_check();
     env.upstream_restarts.delete();
 
-    // windows of 60 crossings: the first closes, a restart ends the second, and the window that
-    // the restart opens closes too
-    env.write(RegQuietLen, 60);
+    // windows too short for the copy: the first closes, a restart ends the second, and the window
+    // that the restart opens closes too
+    short_len = tests.short_window();
+    env.write(RegQuietLen, short_len);
     env.write(RegIntCause, 32'h1F);
     env.cause_seen = 0;
     env.load_model(variant(12));
-    env.first_slot = 60;
+    env.first_slot = short_len;
     env.last_slot = 64 * orbit_slots;
     aborts = env.commit.aborts;
     env.start_run(2, 1);
-    restart = resync_at(env.base + 4 * (orbit_slots + 20) + 1);
-    wait (env.cycle >= env.base + 4 * (restart + 61));
+    pulse_slot = short_len / 2 - 6 < 20 ? short_len / 2 - 6 : 20;
+    restart = resync_at(env.base + 4 * (orbit_slots + pulse_slot) + 1);
+    env.check(restart > orbit_slots && restart < orbit_slots + short_len, $sformatf(
+              "restart at slot %0d, outside the window of slot %0d", restart, orbit_slots));
+    wait (env.cycle >= env.base + 4 * (restart + short_len + 1));
     env.check(env.commit.aborts == aborts + 3, $sformatf(
               "%0d aborts in short windows", env.commit.aborts - aborts));
     env.read_check(RegAbortCount, nbm_abort_count(), 32'hFFFF, "ABORT_COUNT in short windows");
@@ -364,6 +405,8 @@ class nb_tests_model;
     int     changed;
     int     aborts;
     longint orbit;
+    longint opens;
+    int     play_offset;
     tests.reset_block(0);
     tests.spy_status_check(4'h0, "SPY_STATUS after reset");
     tests.timing(orbit_slots, 0, 80, 7, LinkEnAll);
@@ -412,12 +455,14 @@ class nb_tests_model;
     tests.poll(RegSpyStatus, 3, 0, 100, "second playback end");
     env.check(env.replay_changed == changed, "a replay differs from its capture with no commit");
 
-    // playback requested 5 slots into a running copy
+    // playback requested in a running copy, 5 slots into it when the copy is long enough
     env.load_model(variant(32));
-    env.write(RegCtrl, CtrlEnable | CtrlCommit);
-    while (!env.commit.copying) env.wait_cycles(1);
+    opens = window_opens(now_slot() + 16);
+    tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
     aborts = env.commit.aborts;
-    tests.command_at(RegSpyCtrl, SpyPlay, now_slot() + 5, 2);
+    play_offset = (int'(env.num_rows) + 2) / 4 - 1;
+    if (play_offset > 5) play_offset = 5;
+    tests.command_at(RegSpyCtrl, SpyPlay, opens + play_offset, 2);
     env.check(env.commit.copying && env.play_active, "playback did not start during the copy");
     wait_commits(3);
     env.check(env.play_active && env.commit.aborts == aborts,
@@ -478,7 +523,7 @@ class nb_tests_model;
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     while (!env.commit.copying) env.wait_cycles(1);
     copy_start = env.commit.copy_start;
-    wait (env.cycle >= copy_start + 100);
+    wait (env.cycle >= copy_start + (env.num_rows < 200 ? env.num_rows / 2 : 100));
     tests.reset_block(3);
     env.read_check(RegEpoch, 0, 32'hFF, "EPOCH after a reset in mid-copy");
     env.read_check(RegAbortCount, 0, 32'hFFFF, "ABORT_COUNT after reset");
@@ -654,6 +699,7 @@ class nb_tests_model;
     int               epoch;
     bit        [31:0] bias_word;
     longint           play_slot;
+    int               play_length;
     tests.reset_block(0);
     tests.timing(orbit_slots, window_start, window_len, 0, LinkEnAll);
     env.load_sine();
@@ -769,10 +815,13 @@ class nb_tests_model;
         ));
     tests.spy_readout(0, entries, 100);
 
-    // SPY_CTRL.PLAY in a read cycle: that event is live, the next slot is dropped
+    // SPY_CTRL.PLAY in a read cycle: that event is live, the next slot is dropped. A short copy
+    // leaves fewer entries and the readout ends inside the window.
+    play_length = entries < 20 ? entries : 20;
     env.write(RegSpyStart, 0);
-    env.write(RegSpyLen, 20);
+    env.write(RegSpyLen, play_length);
     play_slot = now_slot() + 8;
+    while (env.window_open(play_slot) || env.window_open(play_slot + 30)) play_slot++;
     env.check(!env.window_open(play_slot) && !env.window_open(play_slot + 30),
               "the playback runs into a quiet window");
     tests.command_at(RegSpyCtrl, SpyPlay, play_slot, 0);
@@ -785,7 +834,8 @@ class nb_tests_model;
     env.drain();
     tests.print_summary();
     check_meetings();
-    env.check(env.board.replayed == 20, $sformatf("%0d replayed decisions", env.board.replayed));
+    env.check(env.board.replayed == play_length, $sformatf(
+              "%0d replayed decisions", env.board.replayed));
     env.check(env.board.kept.exists(play_slot
               ) && env.board.kept[play_slot].playback === 1'b0 && !env.board.kept.exists(
               play_slot + 1) && env.board.kept.exists(play_slot + 2
