@@ -153,7 +153,9 @@ completes.
   of up to 3 start its new numbering after the pulse (see the read and
   event rule).
 
-Clearing ``CTRL.ENABLE`` stops the run at once. Records held in the
+Clearing ``CTRL.ENABLE`` stops the run from the cycle after the access
+cycle of the write, so an event read in that access cycle is still read
+and gets its decision. Records held in the
 alignment buffers are discarded, links lose their lock, and the next
 enable waits for a new run-start resync. Events already read continue to
 their decisions. A pending commit stays pending. Because the output delay
@@ -819,4 +821,12 @@ Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, 
                                                      does not capture the event read in its
                                                      cycle, a ``STOP`` does, and that event
                                                      is live after a ``PLAY``
+``SPY_CTRL`` command completing in slot phase 3      acts from the read of the next cycle, so
+                                                     an ``ARM`` captures that event, a
+                                                     ``STOP`` does not, and a ``PLAY`` drops
+                                                     it and replays its first entry in the
+                                                     slot after
+``CTRL.ENABLE`` cleared in a read cycle              the event of that read gets its decision
+                                                     and counts in ``EVENT_COUNT``, and no
+                                                     later slot is read
 ==================================================  ======================================

@@ -347,9 +347,14 @@ class nb_env;
     return txn.write && txn.addr == RegSpyCtrl && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0;
   endfunction
 
+  // a CTRL.ENABLE clear acts from the next cycle, so the slot of its access cycle is still read
+  function bit disable_write(nb_apb_txn txn);
+    return txn.write && txn.addr == RegCtrl && !txn.data[0] && enabled;
+  endfunction
+
   // accesses that act after the read of their completion cycle
   function bit read_first(nb_apb_txn txn);
-    return commit_ends_now() && commit_access(txn) || spy_command(txn);
+    return commit_ends_now() && commit_access(txn) || spy_command(txn) || disable_write(txn);
   endfunction
 
   // a resync written here is given to the read of this cycle, as in every other cycle
@@ -971,14 +976,8 @@ class nb_env;
 
   // spy control writes that the block accepted
   function void spy_control(nb_apb_txn txn);
+    // a command acts from the next read, which in slot phase 3 is the one of the next cycle
     spy_stop_on_error = txn.data[2];
-    if (run_known && (txn.data & (SpyArm | SpyStop | SpyPlay)) != 0) begin
-      int phase = int'((txn.done_cycle - base) % 4);
-      if (txn.done_cycle >= base && phase == 3)
-        fail($sformatf(
-             "spy command 0x%02h completed in slot phase %0d, adjust the test", txn.data[4:0], phase
-             ));
-    end
     if (txn.data & SpyArm) begin
       spy_ring.delete();
       spy_total = 0;

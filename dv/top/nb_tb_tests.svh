@@ -53,7 +53,8 @@ class nb_tests;
   task run(string name);
     if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "directed_xinit", "uc2", "uc4",
                                                  "uc3_tower", "commit_resync", "commit_resync_xinit",
-                                                 "unmapped", "commit_meet"})) begin
+                                                 "unmapped", "commit_meet", "spy_phase3",
+                                                 "disable_read"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -79,6 +80,8 @@ class nb_tests;
       "lead3_resync": more.lead3_resync();
       "unmapped": more.unmapped();
       "dr2_shift": more.dr2_shift();
+      "spy_phase3": more.spy_phase3();
+      "disable_read": more.disable_read();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");

@@ -850,6 +850,122 @@ class nb_tests_model;
     env.check_status();
   endtask
 
+  // SPY_CTRL.ARM, STOP and PLAY completing in slot phase 3, the cycle before a read
+  task spy_phase3();
+    int     orbit_slots = 400;
+    longint arm_slot;
+    longint stop_slot;
+    longint play_slot;
+    int     entries;
+    tests.reset_block(0);
+    tests.timing(orbit_slots, 0, 80, 5, LinkEnAll);
+    env.load_sine();
+    tests.decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(tests.case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_4.hex"));
+    env.lead = '{1, 0, 2, 0};
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = 3 * orbit_slots;
+    env.board.keep = 1;
+    env.start_run(0, 1);
+    wait_commits(1);
+
+    // the event read in the cycle after an ARM is the first captured, the one after a STOP is not
+    arm_slot  = orbit_slots + 100;
+    stop_slot = orbit_slots + 140;
+    tests.command_at(RegSpyCtrl, SpyArm, arm_slot, 3);
+    tests.command_at(RegSpyCtrl, SpyStop, stop_slot, 3);
+    tests.spy_stopped_wait(400, "capture stop in phase 3");
+    entries = env.spy_ring.size();
+    env.check(
+        entries == stop_slot - arm_slot && env.spy_ring[0].slot == arm_slot + 1 &&
+              env.spy_ring[entries-1].slot == stop_slot,
+        $sformatf(
+        "%0d entries from slot %0d to %0d, expected slots %0d to %0d",
+        entries,
+        env.spy_ring[0].slot,
+        env.spy_ring[entries-1].slot,
+        arm_slot + 1,
+        stop_slot
+        ));
+    tests.spy_status_check(4'h2, "SPY_STATUS after a capture armed and stopped in phase 3");
+    tests.spy_readout(0, entries, 100);
+
+    // the slot read in the cycle after a PLAY is dropped and the next one replays the first entry
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, 10);
+    play_slot = now_slot() + 8;
+    env.check(!env.window_open(play_slot) && !env.window_open(play_slot + 20),
+              "the playback runs into a quiet window");
+    tests.command_at(RegSpyCtrl, SpyPlay, play_slot, 3);
+    env.check(env.play_active && env.play_first_slot == play_slot + 2,
+              "PLAY in phase 3 was refused or misplaced");
+    while (env.play_active) env.wait_cycles(1);
+    tests.poll(RegSpyStatus, 3, 0, 100, "playback end");
+
+    env.last_slot = now_slot() + 20;
+    env.stop_run();
+    env.drain();
+    tests.print_summary();
+    env.check(env.board.replayed == 10, $sformatf("%0d replayed decisions", env.board.replayed));
+    env.check(env.board.kept.exists(play_slot
+              ) && env.board.kept[play_slot].playback === 1'b0 && !env.board.kept.exists(
+              play_slot + 1) && env.board.kept.exists(play_slot + 2
+              ) && env.board.kept[play_slot+2].playback === 1'b1, $sformatf(
+              "decisions around the PLAY in phase 3 of slot %0d", play_slot));
+    tests.check_latency();
+    tests.counters_check();
+    env.check_status();
+  endtask
+
+  // CTRL.ENABLE cleared by a write that completes in a read cycle, then a new run
+  task disable_read();
+    int     orbit_slots = 400;
+    longint stop_slot;
+    int     sent;
+    tests.reset_block(0);
+    tests.timing(orbit_slots, 0, 80, 9, LinkEnAll);
+    env.load_sine();
+    tests.decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(tests.case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_3.hex"));
+    env.lead = '{0, 2, 1, 3};
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = orbit_slots + 200;
+    env.board.keep = 1;
+    env.start_run(1, 1);
+    wait_commits(1);
+
+    // the upstream goes on sending after the disable
+    stop_slot = orbit_slots + 150;
+    tests.command_at(RegCtrl, 0, stop_slot, 0);
+    env.check(!env.running && !env.enabled, "the disable was not taken");
+    env.drain();
+    env.check(env.board.kept.exists(stop_slot) && !env.board.kept.exists(stop_slot + 1), $sformatf(
+              "decisions around the disable in the read cycle of slot %0d", stop_slot));
+    env.check_status();
+    tests.counters_check();
+
+    // a new run needs a new run-start resync and keeps the model
+    env.board.kept.delete();
+    env.first_slot = 80;
+    env.last_slot  = orbit_slots + 100;
+    env.start_run(2, 0);
+    env.stop_run();
+    env.drain();
+    tests.print_summary();
+    for (longint slot = env.first_slot; slot <= env.last_slot; slot++)
+      if (!env.window_open(slot)) sent++;
+    env.check(env.board.kept.size() == sent, $sformatf(
+              "%0d decisions in the second run, %0d sent", env.board.kept.size(), sent));
+    env.check(env.errored_read == 0, "errored events in a clean run");
+    tests.check_latency();
+    tests.counters_check();
+    env.check_status();
+  endtask
+
   // the tower build has no HT_THRESHOLD, DR2_SHIFT or SINE
   task unmapped();
     bit [11:0] addrs[$];

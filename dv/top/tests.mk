@@ -19,3 +19,5 @@ TOP_TESTS += top:dr2_shift
 TOP_TESTS += top:commit_meet
 TOP_TESTS += top:directed_xinit:+verilator+rand+reset+2,+verilator+seed+3
 TOP_TESTS += top:commit_traffic_xinit:+verilator+rand+reset+2,+verilator+seed+8
+TOP_TESTS += top:spy_phase3
+TOP_TESTS += top:disable_read

@@ -6,5 +6,7 @@ TOP_TESTS += top_twr:uc3_tower
 TOP_TESTS += top_twr:commit_resync
 TOP_TESTS += top_twr:unmapped
 TOP_TESTS += top_twr:commit_meet
+TOP_TESTS += top_twr:spy_phase3
+TOP_TESTS += top_twr:disable_read
 TOP_TESTS += top_twr:directed_xinit:+verilator+rand+reset+2,+verilator+seed+3
 TOP_TESTS += top_twr:commit_resync_xinit:+verilator+rand+reset+2,+verilator+seed+8
