@@ -158,14 +158,49 @@ the last row. The reference model then evaluates each event with the bank
 of its epoch. When an access completes in a read cycle in which the epoch
 changes, the testbench evaluates the event of that read first, with the
 old bank, and then applies the access with the commit completed. A
-``SPY_CTRL`` command that completes in a read cycle is likewise applied
-after that read. The testbench still stops with a request to adjust the test
-when a ``SPY_CTRL`` command completes in slot phase 3, a timing that no
-test uses. A replayed event is evaluated by the model of the current
-epoch with its captured due vector, and it must equal its capture when no
-commit has completed since the capture was armed. The ``tready`` outputs
-are checked in every cycle of every top-level test.
+``SPY_CTRL`` command or a ``CTRL.ENABLE`` clear that completes in a read
+cycle is likewise applied after that read, and a ``SPY_CTRL`` command that
+completes in slot phase 3 acts at the read of the next cycle. A replayed
+event is evaluated by the model of the current epoch with its captured due
+vector, and it must equal its capture when no commit has completed since
+the capture was armed. The ``tready`` outputs are checked in every cycle
+of every top-level test.
 
+The top-level testbench takes the tree count as its ``NUM_TREES``
+parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
+trees, and a build with fewer trees loads the first trees of a case with
+its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
+a synthesized netlist, which has no parameters, in place of the RTL (see
+Implementation results, Gate-level runs).
+
+Every top-level test is written for any tree count from 4 up. Windows,
+copy times and the slots that carry traffic around an epoch change are
+computed from the row count of the build (``2 NUM_TREES + 5``), and the
+hand-built models move their bias so that the score rails are reached
+with few trees. The tests were run at 4, 8, 32 and 128 trees, and
+``make test`` runs them at 128. The sizes differ in these tests:
+
+* ``uc2`` and ``uc2_resync`` use the longest window that is too short for
+  the copy, ``(rows + 1) / 4`` crossings (65 at 128 trees, 3 at 4 trees).
+* ``commit_resync`` and ``uc2_resync`` place the restart inside the copy
+  when the copy outlasts the resync delay (``commit_resync`` sets
+  ``RESYNC_DELAY`` to 17 for this, which reaches down to 8 trees). With a
+  shorter copy a restart cannot fall inside it, and the restart is
+  scheduled before the window opens and ends it 2 slots in, before the copy
+  can start.
+* ``uc5`` at fewer than 128 trees compares each score with the
+  floating-point score of the whole fit less the quantized leaves of the
+  trees that the build lacks. Each of those leaves lies within 0.5 of its
+  unquantized value, so the bound stays that of the whole fit.
+
+Requirement coverage
+--------------------
+
+Every use case, corner case and reset rule of the requirements has a
+top-level test in each build where it applies. The block has one clock
+and one reset domain, so the reset rule applies to that one reset.
+
+=============================================  ================================================
 Requirement item                               Tests
 =============================================  ================================================
 Use case 1: 20,000 random events per build at  ``top:uc1``, ``top_twr:uc1`` (5 orbits of 4,000
@@ -173,7 +208,7 @@ full rate, every decision at L, one latency    events, all links, one bin at L =
 bin
 Use case 2: a commit about every 2,000         ``top:uc2``, ``top_twr:uc2`` (one commit per
 events, short windows abort and retry          orbit of 2,311 events, two aborts in windows of
-                                               60 crossings, then the retry),
+                                               65 crossings, then the retry),
                                                ``top:uc2_resync``, ``top:commit_traffic``
 Use case 3: misaligned IDs, missing beats,     ``top:uc3``, ``top:uc3_random`` and
 late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored events equal to
@@ -207,22 +242,7 @@ Tests from a random initial state              the ``_xinit`` tests of ``unit/so
                                                ``top`` and ``top_twr``
 Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``
 =============================================  ================================================
-=======
-The top-level testbench takes the tree count as its ``NUM_TREES``
-parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
-trees, and a build with fewer trees loads the first trees of a case with
-its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
-a synthesized netlist, which has no parameters, in place of the RTL (see
-Implementation results, Gate-level runs).
 
-Requirement coverage
---------------------
-
-Every use case, corner case and reset rule of the requirements has a
-top-level test in each build where it applies. The block has one clock
-and one reset domain, so the reset rule applies to that one reset.
-
-=============================================  =========================================
 Commit, reset and register tests
 --------------------------------
 
@@ -235,9 +255,10 @@ bench already built.
 ===========================  =========================================================  =====
 Test                         What it checks                                             CPU s
 ===========================  =========================================================  =====
-``top:commit_resync``        a resync restart in mid-copy aborts it, the 100 events     8
-                             after the restart use the old bank unerrored, and the
-                             next window completes the commit
+``top:commit_resync``        a resync restart in mid-copy aborts it (below 8 trees,     8
+                             a restart that ends the window before the copy can
+                             start), the 100 events after the restart use the old
+                             bank unerrored, and the next window completes the commit
 ``top_twr:commit_resync``    the same in the tower build                                6
 ``top:commit_meet``          an epoch change in a read cycle with, in that cycle, a     18
                              ``CTRL.COMMIT`` write, a ``MODEL_DATA`` write, a refused
@@ -266,6 +287,16 @@ Test                         What it checks                                     
                              the deltaR codes of their target events
 ``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
                              read as 0, disabled and enabled
+``top:spy_phase3``           ``SPY_CTRL.ARM``, ``STOP`` and ``PLAY`` completing in      @SP3
+                             slot phase 3: the event read in the next cycle is the
+                             first captured, is not captured, and is dropped before
+                             the first replay; the captured entries read out
+``top_twr:spy_phase3``       the same in the tower build                                @SP3T
+``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     @DR
+                             read cycle: that event gets its decision and counts in
+                             ``EVENT_COUNT``, no later slot is read, and a new run
+                             after a run-start resync decides every event sent
+``top_twr:disable_read``     the same in the tower build                                @DRT
 ===========================  =========================================================  =====
 
 Link tests
