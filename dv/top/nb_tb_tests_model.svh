@@ -129,6 +129,7 @@ class nb_tests_model;
     int     errored_before;
     int     offset;
     bit     in_copy;
+    string  where;
     tests.reset_block(0);
     tests.timing(orbit_slots, 100, 80, 0, LinkEnAll);
     env.write(RegResyncDelay, ResyncDelayMin);
@@ -153,8 +154,9 @@ class nb_tests_model;
     if (!in_copy) offset = 8 - env.resync_delay;
     pulse   = env.base + 4 * opens + offset;
     restart = resync_at(pulse);
+    where   = in_copy ? "in mid-copy" : "before the copy can start";
     $display("cycle %0d: restart planned at slot %0d, %0d slots into the window, %s", env.cycle,
-             restart, restart - opens, in_copy ? "in mid-copy" : "before the copy can start");
+             restart, restart - opens, where);
     env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
               "restart at slot %0d, window opened at %0d", restart, opens));
     wait (env.cycle >= pulse + 6 && env.cycle > env.base + 4 * opens);
