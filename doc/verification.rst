@@ -287,16 +287,16 @@ Test                         What it checks                                     
                              the deltaR codes of their target events
 ``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
                              read as 0, disabled and enabled
-``top:spy_phase3``           ``SPY_CTRL.ARM``, ``STOP`` and ``PLAY`` completing in      @SP3
+``top:spy_phase3``           ``SPY_CTRL.ARM``, ``STOP`` and ``PLAY`` completing in      9
                              slot phase 3: the event read in the next cycle is the
                              first captured, is not captured, and is dropped before
                              the first replay; the captured entries read out
-``top_twr:spy_phase3``       the same in the tower build                                @SP3T
-``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     @DR
+``top_twr:spy_phase3``       the same in the tower build                                8
+``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
                              read cycle: that event gets its decision and counts in
                              ``EVENT_COUNT``, no later slot is read, and a new run
                              after a run-start resync decides every event sent
-``top_twr:disable_read``     the same in the tower build                                @DRT
+``top_twr:disable_read``     the same in the tower build                                9
 ===========================  =========================================================  =====
 
 Link tests
