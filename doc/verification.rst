@@ -177,8 +177,12 @@ Every top-level test is written for any tree count from 4 up. Windows,
 copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
-with few trees. The tests were run at 4, 8, 32 and 128 trees, and
-``make test`` runs them at 128. The sizes differ in these tests:
+with few trees. Every top-level test was run at 4 and 128 trees. At 8 and
+32 trees every tower test other than the ``_xinit`` ones was run, and
+every object test except ``uc1``, ``uc3_random``, ``uc4_mon``,
+``spy_start``, ``mon_stop``, ``lead3_resync`` and the ``_xinit`` ones,
+whose stimulus does not depend on the tree count. ``make test`` runs
+them at 128. The sizes differ in these tests:
 
 * ``uc2`` and ``uc2_resync`` use the longest window that is too short for
   the copy, ``(rows + 1) / 4`` crossings (65 at 128 trees, 3 at 4 trees).
