@@ -130,21 +130,17 @@ resets the flops at time 0.
 =================================  ====  ==========================================  =====
 Test                               Seed  Control outputs before the first edge       CPU s
 =================================  ====  ==========================================  =====
-``top:directed_xinit``             3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  0.01
+``top:directed_xinit``             3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  30
                                          high
-``top_twr:directed_xinit``         3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  0.01
+``top_twr:directed_xinit``         3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  29
                                          high
-``top:commit_traffic_xinit``       8     all low                                     10
-``top_twr:commit_resync_xinit``    8     all low                                     6.4
+``top:commit_traffic_xinit``       8     all low                                     14
+``top_twr:commit_resync_xinit``    8     all low                                     8.7
 =================================  ====  ==========================================  =====
 
-The two ``directed_xinit`` tests fail at the first rising edge, where the
-design's own in-reset assertion (``quiet_in_reset`` in the top module)
-samples the ports before that edge has reset them. They are listed in
-``dv/known_failing.txt``. The two traffic tests run to the end, with every
-decision and epoch checked against the reference model. The CPU times are
-for one run with the bench already built, and those of the failing tests
-end at the first edge.
+All four run to the end, with every decision and epoch checked against
+the reference model. The CPU times are for one run with the bench already
+built.
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
