@@ -1,8 +1,8 @@
 // hand-built ensembles for the directed cases
 class nb_model_builder;
-  nb_rng       rng;
-  int unsigned num_trees;
-  bit [1023:0] work;
+  nb_rng                rng;
+  int unsigned          num_trees;
+  bit          [1023:0] work;
 
   function new(nb_rng rng, int unsigned num_trees);
     this.rng = rng;
@@ -59,28 +59,33 @@ class nb_model_builder;
   endfunction
 
   function void random_cuts(ref bit [63:0] cuts[32], input int spread);
-    foreach (cuts[a])
-      cuts[a] = cut(int'(rng.below(2 * spread)) - spread, rng.below(4), rng.chance(30),
-                    int'(rng.below(2 * spread)) - spread, rng.below(4));
+    foreach (cuts[a]) begin
+      int cut_a = int'(rng.below(2 * spread)) - spread;
+      int class_a = rng.below(4);
+      bit use_b = rng.chance(30);
+      int cut_b = int'(rng.below(2 * spread)) - spread;
+      int class_b = rng.below(4);
+      cuts[a] = cut(cut_a, class_a, use_b, cut_b, class_b);
+    end
   endfunction
 
   // Each tree sits on the feature values of one target event: its path nodes compare a feature
   // against exactly its value (goes left) or its value minus one (goes right), so an error of
   // one code in a feature changes the leaf.
   function nb_ensemble probe(bit [1023:0] features[$]);
-    bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
-    int          path_left[5] = '{0, 1, 4, 9, 20};
-    int          path_right[5] = '{0, 2, 5, 12, 25};
+    bit [1023:0] trees     [];
+    int          bias      [4 ];
+    bit [  63:0] cuts      [32];
+    int          path_left [5 ] = '{0, 1, 4, 9, 20};
+    int          path_right[5 ] = '{0, 2, 5, 12, 25};
     trees = new[num_trees];
     for (int t = 0; t < int'(num_trees); t++) begin
-      int  target;
-      int  group;
-      bit  start_left;
-      work = random_tree();
+      int target;
+      int group;
+      bit start_left;
+      work   = random_tree();
       target = t % features.size();
-      group = t / features.size();
+      group  = t / features.size();
       for (int g = 0; g < 8; g++) work[6*g+:6] = 6'((group * 8 + g * 5 + t) % 48);
       if (group % 4 == 3) work[6*7+:6] = 6'(48 + group % 16);
       start_left = (t / features.size()) % 2 == 0;
@@ -106,12 +111,17 @@ class nb_model_builder;
 
   // class 0 sums back into range, class 1 saturates high, class 2 low, class 3 is a bare bias
   function nb_ensemble saturation();
-    bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
+    bit [1023:0] trees   [];
+    int          bias    [4 ];
+    bit [  63:0] cuts    [32];
     int          quarter;
-    trees = new[num_trees];
+    int          start;
+    trees   = new[num_trees];
     quarter = num_trees / 4;
+    // Class 0 must pass the high rail after its positive quarter of trees (phase 0) and end in
+    // range, so a small build starts it closer to the rail.
+    start   = 132072 - 2047 * quarter;
+    if (start < 100000) start = 100000;
     for (int t = 0; t < int'(num_trees); t++) begin
       int value;
       int class_index;
@@ -133,29 +143,33 @@ class nb_model_builder;
       set_class(class_index);
       trees[t] = work;
     end
-    bias = '{100000, 131071, -131067, 131071};
+    bias = '{start, 131071, -131067, 131071};
     random_cuts(cuts, 131072);
     cuts[0] = cut(131071, 1, 0, 0, 0);
     cuts[1] = cut(-131072, 2, 1, 131071, 3);
-    cuts[2] = cut(100000 - quarter, 0, 1, 100001 - quarter, 0);
-    cuts[3] = cut(100000 - quarter, 0, 0, 0, 0);
+    cuts[2] = cut(start - quarter, 0, 1, start + 1 - quarter, 0);
+    cuts[3] = cut(start - quarter, 0, 0, 0, 0);
     cuts[4] = cut(-131071, 2, 0, 0, 0);
     return assemble(trees, bias, cuts);
   endfunction
 
-  // tower build: half the trees sit on one rail and the other half decide whether the sum clamps
+  // tower build: half the trees and the bias sit on one rail, the other half decide whether the
+  // sum clamps
   function nb_ensemble rail(bit high);
     bit [1023:0] trees[];
-    int          bias[4];
-    bit [63:0]   cuts[32];
+    int          bias [4 ];
+    bit [  63:0] cuts [32];
+    int          leaf;
     trees = new[num_trees];
+    leaf  = high ? 2047 : -2048;
     for (int t = 0; t < int'(num_trees); t++) begin
       work = random_tree();
-      if (t < int'(num_trees) / 2) for (int m = 0; m < 32; m++) set_leaf(m, high ? 2047 : -2048);
+      if (t < int'(num_trees) / 2) for (int m = 0; m < 32; m++) set_leaf(m, leaf);
       set_class(t % 4);
       trees[t] = work;
     end
-    bias = '{0, 0, 0, 0};
+    // the bias stands in for the fixed trees that a build below 128 trees lacks
+    bias = '{(64 - int'(num_trees) / 2) * leaf, 0, 0, 0};
     random_cuts(cuts, 131072);
     cuts[0] = cut(131071, 0, 0, 0, 0);
     cuts[1] = cut(-131071, 0, 0, 0, 0);
