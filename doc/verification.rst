@@ -439,24 +439,38 @@ Test runner
 
 ``dv/run_tests.sh`` takes a list of tests, each written as
 ``bench:test[:plusargs]``, and runs ``JOBS`` jobs at a time (all cores by
-default). Each bench is built once by Verilator with assertions on, with
-its C++ at ``-O0`` unless the bench folder holds a ``copt`` file.
-``unit/dec`` asks for ``-O1`` because its prescale test runs 16.8 million
-events, and ``-O2`` would compile its testbench for minutes longer while
-running that test only slightly faster. Builds and tests share one
-schedule, in the order of the list: a test starts as soon as its own
-bench is built, and ``make test`` lists the top-level tests first because
-they run longest. A test passes when the simulation exits with status 0
-and its log holds ``TEST PASSED`` and none of ``%Error``, ``Assertion
-failed`` or ``TEST FAILED``. A test that runs past ``TEST_TIMEOUT``
-seconds (1200 by default) fails.
+default). Each bench is built once by Verilator with assertions on and
+with line, branch and cover point coverage, with its C++ at ``-O0`` unless
+the bench folder holds a ``copt`` file. ``unit/dec`` asks for ``-O1``
+because its prescale test runs 16.8 million events, and ``-O2`` would
+compile its testbench for minutes longer while running that test only
+slightly faster. Builds and tests share one schedule, in the order of the
+list: a test starts as soon as its own bench is built, and ``make test``
+lists the top-level tests first because they run longest. A test passes
+when the simulation exits with status 0 and its log holds ``TEST PASSED``
+and none of ``%Error``, ``Assertion failed`` or ``TEST FAILED``. A test
+that runs past ``TEST_TIMEOUT`` seconds (1200 by default) fails.
+
+Every passing test of a Verilator bench leaves its coverage data file,
+and a test that passes without one fails. A run that passes also leaves a
+stamp of its sources, settings and tests, by which ``make coverage``
+merges the data of ``make test`` instead of running every test again.
+The coverage document describes both. ``NB_COVERAGE=0`` builds the
+benches without coverage, and such a run leaves no data.
 
 Where ccache is installed, the C++ compiler runs through it, with the
 cache in ``ccache`` under the build folder. A bench then recompiles only
 the files that Verilator generated differently from an earlier build in
 the same layout, so the runtime library, the reference model and the
 testbench code are compiled once, and a planted test bug recompiles the
-files of its own module. Without ccache the builds are only slower.
+files of its own module. Include paths are given relative to the
+repository, so that a copy of it generates the same C++. ccache matches
+every file by the content of the file and of everything it includes, with
+the sloppiness that Verilator's own makefile sets for its precompiled
+headers (``pch_defines,time_macros``) and no other. ccache therefore
+still checks the times of included files, and a header that changes while
+a compile reads it is left out of the cache's record of that compile.
+Without ccache the builds are only slower.
 
 Proofs and coverage
 -------------------

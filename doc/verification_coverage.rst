@@ -1,37 +1,46 @@
 Code coverage
 =============
 
-Code coverage is measured with Verilator's own instrumentation over every
-test of ``make test``. ``make coverage`` calls ``dv/coverage.sh``, which
-runs the tests through the test runner ``dv/run_tests.sh`` with
-``NB_COVERAGE=1``. Every bench is then built as for ``make test`` (same
-sources, same C optimization level, assertions on), with
-``--coverage-line --coverage-user`` and the configuration file
-``dv/coverage.vlt`` added. Each passing test writes its own data file
-(``+verilator+coverage+file+``), the files are merged with
-``verilator_coverage --write``, and the line and branch totals are the
-ones that ``verilator_coverage --annotate`` prints in its coverage
-summary. Cover points are judged from the annotated sources, as described
-under the pass rule.
+Code coverage is measured with Verilator's own instrumentation. The test
+runner ``dv/run_tests.sh`` builds every bench with ``--coverage-line
+--coverage-user`` and the configuration file ``dv/coverage.vlt``, and every
+test that passes writes its own data file (``<bench>/data/<test>.dat``
+under the output folder). A run of ``make test`` therefore leaves the data
+of every test. ``make coverage`` calls ``dv/coverage.sh``, which merges the
+data of that run when it passed on the current sources, and runs the tests
+itself otherwise. The data files are merged with ``verilator_coverage
+--write`` and the merged file is counted by ``dv/coverage_count.py``.
 
 .. code-block:: sh
 
-   dv/coverage.sh build/cov                   # every test of make test
-   dv/coverage.sh build/cov unit/mon:window_1 # bench:test[:plusargs], as run_tests.sh takes them
+   make coverage                                # data of make test, or a run of its own
+   dv/coverage.sh build/cov                     # every test of make test, run here
+   dv/coverage.sh build/cov unit/mon:window_1   # bench:test[:plusargs], as run_tests.sh takes them
+   dv/coverage.sh --reuse build/test build/cov  # data of a passing run in build/test
 
-``JOBS`` sets the number of benches built and tests run at a time (all
-cores by default), and ``TEST_TIMEOUT`` the limit of one test in seconds
-(1200 by default). Data files left in the output folder by an earlier run
-are deleted first, so they are never merged into a new result.
+Reuse of a test run
+-------------------
 
-Metrics
--------
+When a run starts, ``run_tests.sh`` computes a stamp from the content of
+every file under ``rtl/`` and ``dv/``, the Verilator version, the coverage
+and C optimization settings, and the list of tests in the order given.
+A run in which no test failed other than a listed known issue, and whose
+sources did not change while it ran, writes that stamp to ``stamp`` in
+its output folder, beside ``results``, which holds the outcome of each
+test. ``coverage.sh --reuse DIR`` merges the data in ``DIR`` only when the
+stamp there equals the stamp of the current tree and test list. Data of
+another tree, of other settings or of other tests is never merged, and in
+those cases the tests are run again. Only the data files of the tests that
+passed in that run are merged, and each of them must be present.
 
-The figures are coverage points as Verilator counts them, not source
+Points
+------
+
+The figures count coverage points as Verilator places them, not source
 lines. A point is hit when its merged count is above zero.
 
 =============  ==================================================================
-Metric         Points
+Type           Points
 =============  ==================================================================
 Line           One point per block of statements: the body of an ``always``
                block or function, the body of each ``if`` and ``else`` arm,
@@ -43,23 +52,47 @@ Branch         Two points per ``if`` (the ``else`` arm is implicit when not
 User           One point per ``NB_COVER`` property of the RTL.
 =============  ==================================================================
 
-Every point belongs to the module that Verilator placed it in, and a
-parameterized module gets one specialized name for each set of parameter
-values it is built with (``nb_acc__Bz1``, for example). Points are merged
-over tests, benches and instances where that name is the same, so a point
-counts as hit when any of them hit it. Each specialization keeps points of
-its own, so a module built with several parameter sets (``nb_acc`` in the
-two builds, ``nb_tree`` at 8, 32 and 128 trees) counts each of its points
-once per specialization in the line and branch totals, hit or missed in
-each. Continuous assignments without ``?:`` carry no point. A line point
-counts whenever its block is evaluated, whatever the data, so the branch
-figure says more about the tests than the line figure. Toggle, expression
-and FSM coverage are not measured and show as 0 of 0 in the summary.
+Continuous assignments without ``?:`` carry no point. A line point counts
+whenever its block is evaluated, whatever the data, so the branch figure
+says more about the tests than the line figure. Toggle, expression and FSM
+coverage are not measured and show as 0 of 0 in the tool's summary.
+
+Counting
+--------
+
+The data holds each point once per module specialization and bench
+hierarchy. A parameterized module gets one specialized name for each set
+of parameter values it is built with (``nb_acc__Bz1``, for example), and
+a module that several benches build appears once under the hierarchy of
+each of them. The summary of ``verilator_coverage`` counts every such copy
+as a point of its own, so a bench that builds a module with parameters of
+its own adds a full set of that module's points.
+
+The judged figures count each point once, at its place in the RTL source.
+A source point is identified by the file (relative to the repository),
+the line, the column, the point type and the comment that names the arm
+(``block``, ``if``, ``else``, ``cond_then``, ``cond_else``, the cover name
+and so on). It is hit when any specialization in any bench hit it. A point
+that exists in some specializations only, such as one in a ``generate``
+branch, counts once. ``make coverage`` prints the per-specialization
+figures beside the judged ones.
+
+The counter is checked at every run in two ways. From the same merged
+file it also counts the points per specialization and bench, and
+``coverage.sh`` fails unless those totals equal the tool's summary for
+each type. Before the merged data is counted, the counter is run on the
+made-up data file ``dv/tests/cases/coverage_points.dat``, whose counts
+are known and kept in ``dv/tests/cases/coverage_points.txt``, and any
+difference fails the run. That file holds a point in two specializations
+hit in one of them, a point missed in two benches, one source file named
+once by a relative and once by an absolute path, a line with two points
+in one column, a cover point hit in one specialization, a cover point of
+the RTL without data, and one point written twice.
 
 Exclusions
 ----------
 
-``dv/coverage.vlt`` is a Verilator configuration file that the coverage
+``dv/coverage.vlt`` is a Verilator configuration file that every bench
 build reads. Each ``coverage_off`` entry in it carries its reason in the
 comment above it. Verilator creates no points in an excluded range, so an
 excluded line counts neither as hit nor as missed.
@@ -82,55 +115,55 @@ Pass rule
 
 The run passes only when all of these hold:
 
-* every bench builds, and every test passes by the rules of
-  ``run_tests.sh`` and leaves its data file;
-* the summary has a line, a branch and a user entry, each with at least
-  one point;
-* line points and branch points are each at least 90 % hit;
-* every cover point is hit in at least one specialization of its module.
-
-The user figure of the summary is printed but not judged, because it
-counts a cover point once per specialization. Cover points are judged from
-the annotated sources instead, which list every point of every
-specialization under its source line, by file and cover name.
+* every bench builds, every test passes by the rules of ``run_tests.sh``,
+  and every passing test of a Verilator bench leaves its data file;
+* every line of the merged data can be read and every point lies in a file
+  under ``rtl/``;
+* the points counted per specialization equal the tool's summary for
+  line, branch and user points;
+* line and branch source points are each at least 90 % hit;
+* every ``NB_COVER`` in ``rtl/*.sv`` has a source point, and every one of
+  them is hit.
 
 A test listed in ``dv/known_failing.txt`` that fails does not fail the
 run, and its data file is deleted, so it adds nothing to the figures. The
-self-tests of the reference model (``unit/model`` and ``unit/align``) have
-their own build scripts and no RTL. They are reported as not instrumented
-and skipped.
+self-tests of the reference model (``unit/model`` and ``unit/align``) are
+plain C programs with no RTL, which run but leave no data.
 
-The output folder holds one folder per bench with its build log, test logs
-and data files, the merged data (``merged.dat``), the summary
-(``annotate.log``) and the sources annotated with every point and its
-count (``annotated/``). Only sources with a point below the tool's
-threshold are written there. In the annotated sources a point below the tool's
-default threshold of 10 is prefixed with ``-``, a point never hit shows the
-count ``000000``, and a source line is marked ``%`` when all of its points
-are below the threshold and ``~`` when some are.
+The output folder holds the merged data (``merged.dat``), the tool's
+summary (``annotate.log``), the counter's output (``count.txt``), which
+lists every source point not hit, and the sources annotated with every
+point and its count (``annotated/``). Only sources with a point below the
+tool's default threshold of 10 are written there. In them such a point is
+prefixed with ``-``, a point never hit shows the count ``000000``, and a
+source line is marked ``%`` when all of its points are below the threshold
+and ``~`` when some are. When the tests run in ``coverage.sh`` itself, the
+output folder also holds one folder per bench with its build log, test
+logs and data files.
 
 Results
 -------
 
-The figures below were printed by ``make coverage`` in a run of ``.ci/run``
+The data below is that of a run of ``make coverage`` under ``.ci/run``
 from a fresh clone, over every test of ``make test`` (194 instrumented
-tests, all passing), with a layout running on the same machine.
+tests, all passing), with a layout running on the same machine. The
+source figures were counted from that run's merged data by
+``dv/coverage_count.py``, and the per-specialization figures are the
+tool's summary of the same data.
 
-==============  ==============  ======  ==========================
-Metric          Points hit      Points  Target
-==============  ==============  ======  ==========================
-Line            909 (91.8 %)    990     90 %
-Branch          1,281 (95.3 %)  1,344   90 %
-Cover point     16              16      all, in any specialization
-==============  ==============  ======  ==========================
+==============  ==================  ==========================  ======
+Type            Source points hit   Per specialization          Target
+==============  ==================  ==========================  ======
+Line            338 of 339 (99.7 %) 909 of 990 (91.8 %)         90 %
+Branch          458 of 460 (99.6 %) 1,281 of 1,344 (95.3 %)     90 %
+Cover point     16 of 16            42 of 49                    all
+==============  ==================  ==========================  ======
 
-The summary's user figure in that run was 42 of 49, because it counts
-each cover point once per specialization of its module. Line and branch
-points are counted the same way, so a bench that instantiates a module with
-parameters of its own adds a full set of that module's points. The resync
-bench (``unit/resync``) does this for ``nb_csr``, of which it drives only
-the resync path. The same data without the resync bench gives 878 of 886
-line points (99.1 %) and 1,215 of 1,254 branch points (96.9 %), so 73 of
-the 81 line points not hit in this run are in that specialization.
-
-The points not hit are those marked in ``annotated/`` of that run.
+The source points not hit in that run are the ``else if`` arm that
+saturates a missing-HT sum at its negative limit (``nb_feat_mht.sv``,
+function ``saturate_feature``, one line and one branch point) and the
+implicit ``else`` of the write enable in ``nb_ram_2p.sv``, whose only
+user, the output delay line, writes in every cycle. Most of the
+per-specialization points not hit belong to the copy of ``nb_csr`` that
+the resync bench (``unit/resync``) builds with parameters of its own and
+of which it drives only the resync path.

@@ -1,10 +1,29 @@
 #!/usr/bin/env bash
 # build each bench once, run every test, print a closing count
-# with NB_COVERAGE=1 the benches are built with line, branch and cover point coverage and every
-# passing test leaves its data file in <bench>/data
+# benches are built with line, branch and cover point coverage, and every passing test leaves its
+# data file in <bench>/data, unless NB_COVERAGE=0
 # with NB_STOP_AFTER_FAIL=1 the tests start in the order given, and none starts after a test has
 # failed other than by a time-out
+# with --stamp the script only prints the stamp that a passing run of the given tests would leave
 set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+coverage=${NB_COVERAGE:-1}
+
+# sources, tools and settings of a run, then the tests in the order given
+stamp() {
+  (cd "$root" && find rtl dv -name __pycache__ -prune -o -type f -print0 | LC_ALL=C sort -z \
+    | xargs -0 sha256sum) \
+    | sha256sum | cut -d' ' -f1
+  verilator --version
+  echo "coverage=$coverage copt=${TEST_COPT:-}"
+  printf '%s\n' "$@"
+}
+
+if [ "${1:-}" = --stamp ]; then
+  shift
+  stamp "$@"
+  exit 0
+fi
 mkdir -p "$1"
 out=$(cd "$1" && pwd)
 shift
@@ -12,14 +31,14 @@ if [ $# -eq 0 ]; then
   echo "no tests given"
   exit 1
 fi
-root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-1200}
 known="$root/dv/known_failing.txt"
-coverage=${NB_COVERAGE:-0}
 stop_after_fail=${NB_STOP_AFTER_FAIL:-0}
 mkdir -p "$out"
+rm -f "$out/stamp" "$out/results"
+start_stamp=$(stamp "$@")
 
 # compiler cache of the verilated c++
 objcache=0
@@ -27,8 +46,9 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
   export CCACHE_BASEDIR=$root
   # verilator includes its precompiled header with -include, which ccache hashes only with
-  # pch_defines and time_macros allowed
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  # pch_defines and time_macros allowed. Include file times stay checked, so that a header
+  # that changes while a compile reads it is not recorded for that compile.
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
   objcache=1
 else
   echo "ccache not found, every bench compiles in full"
@@ -41,39 +61,28 @@ build_bench() {
   mkdir -p "$dir"
   # a failed build must not leave an older binary to be run
   rm -f "$dir/obj/sim"
-  if [ -x "$root/dv/$bench/build.sh" ]; then
-    if [ "$coverage" = 1 ]; then
-      echo "not instrumented: $bench (own build script, no rtl)"
-      return
+  local command=("$root/dv/$bench/build.sh" "$dir/obj")
+  if [ ! -x "${command[0]}" ]; then
+    # testbench coroutines compile slowly when optimized, so benches build at -O0 unless they ask
+    local copt=${TEST_COPT:--O0}
+    [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
+    # include paths relative to the repository, because verilator writes the path of every file
+    # it finds through them into the c++, and a copy of the repository must generate the same
+    # c++. Absolute paths stay for a bench that finds its test inputs from the path in `__FILE__.
+    local include_root=""
+    if grep -qs '`__FILE__' "$root/dv/$bench"/*.sv*; then
+      include_root="$root/"
     fi
-    if "$root/dv/$bench/build.sh" "$dir/obj" >"$dir/build.log" 2>&1; then
-      echo "built $bench ($((SECONDS - start)) s)"
-    else
-      echo "BUILD FAILED $bench (see $dir/build.log)"
-      tail -20 "$dir/build.log"
-    fi
-    return
+    local cover_flags=()
+    [ "$coverage" = 1 ] && cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
+    local cache_flags=()
+    [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
+    command=(verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style
+      --timescale 1ns/1ps -O2 -j 2 "${cover_flags[@]}" "${cache_flags[@]}"
+      -I"${include_root}rtl" -I"${include_root}dv/common" -I"${include_root}dv/$bench"
+      -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim -f "$root/dv/$bench/bench.f")
   fi
-  # testbench coroutines compile slowly when optimized, so benches build at -O0 unless they ask
-  local copt=${TEST_COPT:--O0}
-  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
-  # include paths relative to the repository, because verilator writes the path of every file
-  # it finds through them into the c++, and a copy of the repository must generate the same c++.
-  # Absolute paths stay for the coverage build, whose exclusion patterns are matched against
-  # them, and for a bench that finds its test inputs from the path in `__FILE__.
-  local include_root=""
-  if [ "$coverage" = 1 ] || grep -qs '`__FILE__' "$root/dv/$bench"/*.sv*; then
-    include_root="$root/"
-  fi
-  local include_dirs=(-I"${include_root}rtl" -I"${include_root}dv/common" -I"${include_root}dv/$bench")
-  local cover_flags=()
-  [ "$coverage" = 1 ] && cover_flags=(--coverage-line --coverage-user "$root/dv/coverage.vlt")
-  local cache_flags=()
-  [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
-  if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-      --timescale 1ns/1ps -O2 -j 2 "${cover_flags[@]}" "${cache_flags[@]}" \
-      "${include_dirs[@]}" -CFLAGS "$copt -I$root/dv/model" -Mdir "$dir/obj" -o sim \
-      -f "$root/dv/$bench/bench.f" >"$dir/build.log" 2>&1; then
+  if "${command[@]}" >"$dir/build.log" 2>&1; then
     echo "built $bench ($((SECONDS - start)) s)"
   else
     echo "BUILD FAILED $bench (see $dir/build.log)"
@@ -92,10 +101,6 @@ run_one() {
   local dir="$out/${bench//\//_}"
   local log="$dir/$test.log"
   local start=$SECONDS
-  if [ "$coverage" = 1 ] && [ -x "$root/dv/$bench/build.sh" ]; then
-    echo "SKIP $spec (not instrumented)"
-    return
-  fi
   if [ "$stop_after_fail" = 1 ] && [ -f "$out/stopped" ]; then
     echo "SKIP $spec (not started after a failure)"
     return
@@ -107,7 +112,9 @@ run_one() {
   fi
   local data="$dir/data/$test.dat"
   local cover_args=()
-  if [ "$coverage" = 1 ]; then
+  local instrumented=0
+  if [ "$coverage" = 1 ] && [ ! -x "$root/dv/$bench/build.sh" ]; then
+    instrumented=1
     mkdir -p "$dir/data"
     rm -f "$data"
     cover_args=(+verilator+coverage+file+"$data")
@@ -116,7 +123,7 @@ run_one() {
   (cd "$dir" && timeout "$timeout_s" ./obj/sim +test="$test" ${args//,/ } "${cover_args[@]}" \
     >"$log" 2>&1) || rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q -E "%Error|Assertion failed|TEST FAILED" "$log"; then
-    if [ "$coverage" = 1 ] && [ ! -s "$data" ]; then
+    if [ "$instrumented" = 1 ] && [ ! -s "$data" ]; then
       echo "FAIL $spec (no coverage data)"
     else
       echo "PASS $spec ($((SECONDS - start)) s)"
@@ -165,7 +172,7 @@ done
 results=$(for s in "${!specs[@]}"; do
   cat "$state/run$s" 2>/dev/null || echo "FAIL ${specs[s]} (no result)"
 done)
-echo "$results" | LC_ALL=C sort
+echo "$results" | LC_ALL=C sort | tee "$out/results"
 
 pass=0
 fail=0
@@ -186,4 +193,11 @@ done <<<"$results"
 
 echo "known issues failing: $known_fail"
 echo "$pass passed, $fail failed"
-[ "$fail" -eq 0 ]
+[ "$fail" -eq 0 ] || exit 1
+
+# a passing run of unchanged sources leaves a stamp, so that its coverage data can be reused
+if [ "$(stamp "$@")" = "$start_stamp" ]; then
+  echo "$start_stamp" >"$out/stamp"
+else
+  echo "sources changed during the run, no stamp written"
+fi
