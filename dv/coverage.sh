@@ -7,6 +7,7 @@ reuse=""
 if [ "${1:-}" = --reuse ]; then
   [ $# -ge 3 ] || { echo "$usage" >&2; exit 2; }
   reuse=$2
+  [ -d "$reuse" ] && reuse=$(cd "$reuse" && pwd)
   shift 2
 fi
 [ $# -ge 1 ] || { echo "$usage" >&2; exit 2; }
@@ -47,7 +48,7 @@ rm -rf "$out/merged.dat" "$out/annotated" "$out/count.txt"
 tests=$out
 if [ -n "$reuse" ] && [ -f "$reuse/stamp" ] \
     && [ "$(cat "$reuse/stamp")" = "$("$root/dv/run_tests.sh" --stamp "$@")" ]; then
-  tests=$(cd "$reuse" && pwd)
+  tests=$reuse
   echo "coverage: data of the passing test run in $tests"
 else
   [ -n "$reuse" ] && echo "coverage: no passing run of these tests on these sources in $reuse"
