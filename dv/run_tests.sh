@@ -191,13 +191,15 @@ while read -r status spec _; do
   fi
 done <<<"$results"
 
+# a passing run of unchanged sources leaves a stamp, so that its coverage data can be reused
+if [ "$fail" -eq 0 ]; then
+  if [ "$(stamp "$@")" = "$start_stamp" ]; then
+    echo "$start_stamp" >"$out/stamp"
+  else
+    echo "sources changed during the run, no stamp written"
+  fi
+fi
+
 echo "known issues failing: $known_fail"
 echo "$pass passed, $fail failed"
-[ "$fail" -eq 0 ] || exit 1
-
-# a passing run of unchanged sources leaves a stamp, so that its coverage data can be reused
-if [ "$(stamp "$@")" = "$start_stamp" ]; then
-  echo "$start_stamp" >"$out/stamp"
-else
-  echo "sources changed during the run, no stamp written"
-fi
+[ "$fail" -eq 0 ]
