@@ -151,13 +151,13 @@ source figures were counted from that run's merged data by
 ``dv/coverage_count.py``, and the per-specialization figures are the
 tool's summary of the same data.
 
-==============  ==================  ==========================  ======
-Type            Source points hit   Per specialization          Target
-==============  ==================  ==========================  ======
-Line            338 of 339 (99.7 %) 909 of 990 (91.8 %)         90 %
-Branch          458 of 460 (99.6 %) 1,281 of 1,344 (95.3 %)     90 %
-Cover point     16 of 16            42 of 49                    all
-==============  ==================  ==========================  ======
+==============  ====================  ==========================  ======
+Type            Source points hit     Per specialization          Target
+==============  ====================  ==========================  ======
+Line            338 of 339 (99.7 %)   909 of 990 (91.8 %)         90 %
+Branch          458 of 460 (99.6 %)   1,281 of 1,344 (95.3 %)     90 %
+Cover point     16 of 16              42 of 49                    all
+==============  ====================  ==========================  ======
 
 The source points not hit in that run are the ``else if`` arm that
 saturates a missing-HT sum at its negative limit (``nb_feat_mht.sv``,
