@@ -1,25 +1,13 @@
 #!/usr/bin/env python3
-"""Count the points of a Verilator coverage data file two ways.
+"""Count the points of a Verilator coverage data file per specialization and per source place.
 
 usage: coverage_count.py ROOT DATA
 
-An instance point is one entry of the file as verilator_coverage counts it:
-a point of one module specialization (page) in one bench hierarchy. A source
-point is the same place in the RTL (file, line, column, type and comment),
-counted once however many specializations and benches hold it, and hit when
-any of them hit it. File names are taken relative to ROOT, so a file that one
-bench found through an absolute include path is the same file.
-
-Every cover point written in the RTL (`NB_COVER(name, ...) in ROOT/rtl/*.sv)
-must have a source point, or the module that holds it was never built by a
-test.
-
-Output, one line each:
+Output lines:
   points TYPE instance HIT TOTAL
   points TYPE source HIT TOTAL
-  missed TYPE FILE:LINE COMMENT      source point never hit
-  unbuilt user FILE NAME             cover point of the RTL with no data
-The exit status is 1 on any line of DATA that cannot be read.
+  missed TYPE FILE:LINE COMMENT
+  unbuilt user FILE NAME
 """
 import collections
 import glob
