@@ -25,7 +25,7 @@ module nb_core
     input  logic      [  ApbAddrWidth-1:0]                apb_paddr_i,
     input  logic      [  ApbDataWidth-1:0]                apb_pwdata_i,
     input  logic      [ApbDataWidth/8-1:0]                apb_pstrb_i,
-    input  logic      [               2:0]                apb_pprot_i,
+    input  logic      [  ApbProtWidth-1:0]                apb_pprot_i,
     output logic      [  ApbDataWidth-1:0]                apb_prdata_o,
     output logic                                          apb_pready_o,
     output logic                                          apb_pslverr_o,
@@ -33,7 +33,7 @@ module nb_core
     // decision
     output decision_t                                     dec_o,
     // spy readout
-    output logic      [              63:0]                spy_tdata_o,
+    output logic      [SpyStreamWidth-1:0]                spy_tdata_o,
     output logic                                          spy_tlast_o,
     output logic                                          spy_tvalid_o,
     input  logic                                          spy_tready_i
@@ -514,6 +514,20 @@ module nb_core
       .spy_tvalid_o,
       .spy_tready_i
   );
+
+  // port rules
+  // The ports are quiet from the first rising edge in reset. The flops behind a synchronizer
+  // that powers up low see no reset edge before that clock, so the check starts one edge later.
+  `NB_ASSERT(quiet_in_reset,
+             !rst_ni && $past(!rst_ni)
+             |-> lnk_tready_o == '0 && !apb_pready_o && !dec_o.valid && !spy_tvalid_o && !irq_o,
+             clk_i, 1'b1)
+  `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_o.valid, spy_tvalid_o,
+                                         irq_o})
+  `NB_ASSERT(decision_known, dec_o.valid |-> !$isunknown({dec_o.word, dec_o.accept, dec_o.error,
+                                                          dec_o.playback, dec_o.crossing,
+                                                          dec_o.epoch}))
+  `NB_ASSERT(score_known, dec_o.valid && !dec_o.error |-> !$isunknown(dec_o.score))
 
   // fixed latency and order from the read to the decision
 `ifndef SYNTHESIS

@@ -18,7 +18,7 @@ module nb_csr
     input  logic         [  ApbDataWidth/8-1:0]                     apb_pstrb_i,
     // protection is ignored by this slave
     // verilator lint_off UNUSEDSIGNAL
-    input  logic         [                 2:0]                     apb_pprot_i,
+    input  logic         [    ApbProtWidth-1:0]                     apb_pprot_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic         [    ApbDataWidth-1:0]                     apb_prdata_o,
     output logic                                                    apb_pready_o,

@@ -263,6 +263,10 @@ package nb_pkg;
   // apb
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned ApbProtWidth = 3;
+
+  // spy readout stream
+  localparam int unsigned SpyStreamWidth = 64;
 
   // interrupt causes
   typedef enum int unsigned {

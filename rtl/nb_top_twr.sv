@@ -3,9 +3,7 @@
 module nb_top_twr
   import nb_pkg::*;
 #(
-    parameter  int unsigned NumTrees       = 128,
-    localparam int unsigned ApbProtWidth   = 3,
-    localparam int unsigned SpyStreamWidth = 64
+    parameter int unsigned NumTrees = 128
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -86,19 +84,6 @@ module nb_top_twr
   assign dec_epoch_o    = decision.epoch;
   assign dec_score_o    = decision.score;
 
-  // port rules
-  // The ports are quiet from the first rising edge in reset. The flops behind a synchronizer
-  // that powers up low see no reset edge before that clock, so the check starts one edge later.
-  `NB_ASSERT(quiet_in_reset,
-             !rst_ni && $past(!rst_ni)
-             |-> lnk_tready_o == '0 && !apb_pready_o && !dec_valid_o && !spy_tvalid_o && !irq_o,
-             clk_i, 1'b1)
-  `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_valid_o, spy_tvalid_o,
-                                         irq_o})
-  `NB_ASSERT(decision_known, dec_valid_o |-> !$isunknown({dec_word_o, dec_accept_o, dec_error_o,
-                                                          dec_playback_o, dec_crossing_o,
-                                                          dec_epoch_o}))
-  `NB_ASSERT(score_known, dec_valid_o && !dec_error_o |-> !$isunknown(dec_score_o))
   `NB_ASSERT(only_class0_scored,
              dec_valid_o |-> dec_score_o[NumClasses*ScoreWidth-1:ScoreWidth] == '0)
 
