@@ -139,7 +139,7 @@ Test                               Seed  Control outputs before the first edge  
 =================================  ====  ==========================================  =====
 
 The two ``directed_xinit`` tests fail at the first rising edge, where the
-design's own in-reset assertion (``quiet_in_reset`` in the top module)
+design's own in-reset assertion (``quiet_in_reset`` in ``nb_core``)
 samples the ports before that edge has reset them. They are listed in
 ``dv/known_failing.txt``. The two traffic tests run to the end, with every
 decision and epoch checked against the reference model. The CPU times are
