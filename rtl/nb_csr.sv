@@ -134,11 +134,6 @@ module nb_csr
   localparam logic [ApbAddrWidth-1:0] AddrSine = 12'h400;
   localparam logic [ApbAddrWidth-1:0] AddrExt = 12'h800;
 
-  // field positions
-  localparam int unsigned CtrlEnable = 0;
-  localparam int unsigned CtrlResync = 1;
-  localparam int unsigned CtrlCommit = 2;
-
   typedef enum logic [4:0] {
     RegNone,
     RegId,
@@ -235,6 +230,17 @@ module nb_csr
   assign algo_index = apb_paddr_i[2+:AlgoIndexWidth];
   assign link_index = apb_paddr_i[2+:LinkIndexWidth];
   assign wdata_len  = apb_pwdata_i[OrbitLenWidth-1:0];
+
+  // written register layouts, whose reserved fields are ignored
+  // verilator lint_off UNUSEDSIGNAL
+  ctrl_reg_t ctrl_wdata;
+  model_addr_reg_t model_addr_wdata;
+  link_status_reg_t link_status_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl_wdata        = ctrl_reg_t'(apb_pwdata_i);
+  assign model_addr_wdata  = model_addr_reg_t'(apb_pwdata_i);
+  assign link_status_wdata = link_status_reg_t'(apb_pwdata_i);
 
   always_comb begin
     reg_sel = RegNone;
@@ -340,8 +346,8 @@ module nb_csr
       req_addr_q   <= '0;
       req_wdata_q  <= '0;
     end else begin
-      sw_resync_q  <= ctrl_write_next && apb_pwdata_i[CtrlResync];
-      commit_req_q <= ctrl_write_next && apb_pwdata_i[CtrlCommit];
+      sw_resync_q  <= ctrl_write_next && ctrl_wdata.resync;
+      commit_req_q <= ctrl_write_next && ctrl_wdata.commit;
       shd_req_q    <= shd_req_next;
       ext_req_q    <= ext_req_next;
       if (access_next) begin
@@ -359,25 +365,55 @@ module nb_csr
   assign shd_word_o  = model_word_q;
   assign shd_wdata_o = req_wdata_q;
 
+  // read layouts
+  id_reg_t id_read;
+  config_reg_t config_read;
+  ctrl_reg_t ctrl_read;
+  status_reg_t status_read;
+  model_addr_reg_t model_addr_read;
+  link_status_reg_t link_status_read;
+
+  always_comb begin
+    id_read = '0;
+    id_read.magic = IdMagic;
+    id_read.version = IdVersion;
+    id_read.tower = Build == BuildTower;
+
+    config_read = '0;
+    config_read.trees = 9'(NumTrees);
+    config_read.links = 3'(NumLinks);
+    config_read.classes = 3'(NumClassesBuild);
+
+    ctrl_read = '0;
+    ctrl_read.enable = enable_q;
+
+    status_read = '0;
+    status_read.running = running_i;
+    status_read.pending = pending_i;
+    status_read.copying = copying_i;
+    status_read.model_valid = model_valid_i;
+    status_read.restart_scheduled = restart_scheduled_i;
+    status_read.epoch = epoch_i;
+
+    model_addr_read = '0;
+    model_addr_read.row = model_row_q;
+    model_addr_read.word = model_word_q;
+
+    link_status_read = '0;
+    link_status_read.sticky = link_status_i[link_index].sticky;
+    link_status_read.beat3_phase = link_status_i[link_index].beat3_phase;
+    link_status_read.locked = link_status_i[link_index].locked;
+    link_status_read.lead = link_status_i[link_index].lead;
+  end
+
   // read mux
   always_comb begin
     rdata = '0;
     unique case (reg_sel)
-      RegId: rdata = {IdMagic, IdVersion, 7'd0, Build == BuildTower};
-      RegConfig: begin
-        rdata[8:0]   = 9'(NumTrees);
-        rdata[11:9]  = 3'(NumLinks);
-        rdata[14:12] = 3'(NumClassesBuild);
-      end
-      RegCtrl: rdata[CtrlEnable] = enable_q;
-      RegStatus: begin
-        rdata[0] = running_i;
-        rdata[1] = pending_i;
-        rdata[2] = copying_i;
-        rdata[3] = model_valid_i;
-        rdata[4] = restart_scheduled_i;
-        rdata[15:8] = epoch_i;
-      end
+      RegId: rdata = id_read;
+      RegConfig: rdata = config_read;
+      RegCtrl: rdata = ctrl_read;
+      RegStatus: rdata = status_read;
       RegOrbitLen: rdata[OrbitLenWidth-1:0] = orbit_len_q;
       RegResyncDelay: rdata[ResyncDelayWidth-1:0] = resync_delay_q;
       RegOutDelay: rdata[OutDelayWidth-1:0] = out_delay_q;
@@ -398,20 +434,9 @@ module nb_csr
       RegErrorCount: rdata = error_count_q;
       RegOrbitCount: rdata = orbit_i;
       RegCrossing: rdata[CrossingWidth-1:0] = crossing_i;
-      RegModelAddr: rdata[12:0] = {model_row_q, model_word_q};
+      RegModelAddr: rdata = model_addr_read;
       RegModelData: rdata = shd_rdata_i;
-      RegLinkStatus: begin
-        rdata[LinkStickyBits-1:0] = {
-          link_status_i[link_index].resync,
-          link_status_i[link_index].late,
-          link_status_i[link_index].misaligned,
-          link_status_i[link_index].missing_beat,
-          link_status_i[link_index].framing
-        };
-        rdata[9:8] = link_status_i[link_index].beat3_phase;
-        rdata[10] = link_status_i[link_index].locked;
-        rdata[13:12] = link_status_i[link_index].lead;
-      end
+      RegLinkStatus: rdata = link_status_read;
       RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
       RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
       RegSine: rdata[SineWidth-1:0] = sine_rdata;
@@ -479,11 +504,11 @@ module nb_csr
       event_count_q   <= event_count_q + CountWidth'(evt_read_i);
       error_count_q   <= error_count_q + CountWidth'(event_error_i);
       read_wait_q     <= shd_req_o && !apb_pwrite_i;
-      counter_clear_q <= wr && (reg_sel == RegCtrl) && apb_pwdata_i[CtrlEnable] && !enable_q;
+      counter_clear_q <= wr && (reg_sel == RegCtrl) && ctrl_wdata.enable && !enable_q;
 
       if (wr) begin
         unique case (reg_sel)
-          RegCtrl: enable_q <= apb_pwdata_i[CtrlEnable];
+          RegCtrl: enable_q <= ctrl_wdata.enable;
           RegOrbitLen: orbit_len_q <= wdata_len;
           RegResyncDelay: resync_delay_q <= apb_pwdata_i[ResyncDelayWidth-1:0];
           RegOutDelay: out_delay_q <= apb_pwdata_i[OutDelayWidth-1:0];
@@ -494,7 +519,10 @@ module nb_csr
           RegDefaultAccept: default_accept_q <= apb_pwdata_i[0];
           RegMask: mask_q <= apb_pwdata_i;
           RegVeto: veto_q <= apb_pwdata_i;
-          RegModelAddr: {model_row_q, model_word_q} <= apb_pwdata_i[12:0];
+          RegModelAddr: begin
+            model_row_q  <= model_addr_wdata.row;
+            model_word_q <= model_addr_wdata.word;
+          end
           default: ;
         endcase
       end
@@ -520,7 +548,7 @@ module nb_csr
         prescale_clear_q[algo_index] <= 1'b1;
       end
       if (wr && (reg_sel == RegLinkStatus)) begin
-        status_clear_q[link_index] <= apb_pwdata_i[LinkStickyBits-1:0];
+        status_clear_q[link_index] <= link_status_wdata.sticky;
       end
     end
   end
@@ -603,6 +631,13 @@ module nb_csr
   assign status_clear_o = status_clear_q;
 
   // checks
+  `NB_ASSERT_INIT(id_layout_fits, $bits(id_reg_t) == WordWidth)
+  `NB_ASSERT_INIT(config_layout_fits, $bits(config_reg_t) == WordWidth)
+  `NB_ASSERT_INIT(ctrl_layout_fits, $bits(ctrl_reg_t) == WordWidth)
+  `NB_ASSERT_INIT(status_layout_fits, $bits(status_reg_t) == WordWidth)
+  `NB_ASSERT_INIT(model_addr_layout_fits, $bits(model_addr_reg_t) == WordWidth)
+  `NB_ASSERT_INIT(link_status_layout_fits, $bits(link_status_reg_t) == WordWidth)
+
   // the access decode that the registered requests stand for
   logic ctrl_sel;
   logic shd_access;
@@ -627,8 +662,8 @@ module nb_csr
   `NB_ASSERT(ApbHoldFromSetup, apb_psel_i && !apb_penable_i |=> $stable
                                ({apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i}))
   // the registered requests are exactly the decode of the access in their cycle
-  `NB_ASSERT(ResyncInCompletion, sw_resync_o == (wr && ctrl_sel && apb_pwdata_i[CtrlResync]))
-  `NB_ASSERT(CommitInCompletion, commit_req_o == (wr && ctrl_sel && apb_pwdata_i[CtrlCommit]))
+  `NB_ASSERT(ResyncInCompletion, sw_resync_o == (wr && ctrl_sel && ctrl_wdata.resync))
+  `NB_ASSERT(CommitInCompletion, commit_req_o == (wr && ctrl_sel && ctrl_wdata.commit))
   `NB_ASSERT(ResyncIsPulse, sw_resync_o |=> !sw_resync_o)
   `NB_ASSERT(CommitIsPulse, commit_req_o |=> !commit_req_o)
   `NB_ASSERT(ShadowInFirstAccess, shd_req_o == shd_access)

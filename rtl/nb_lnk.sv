@@ -301,15 +301,11 @@ module nb_lnk
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_status
     always_comb begin
-      status_o[l]              = '0;
-      status_o[l].lead         = lead[l];
-      status_o[l].locked       = locked[l];
-      status_o[l].beat3_phase  = beat3_phase[l];
-      status_o[l].resync       = sticky_q[l][FlagResync];
-      status_o[l].late         = sticky_q[l][FlagLate];
-      status_o[l].misaligned   = sticky_q[l][FlagMisaligned];
-      status_o[l].missing_beat = sticky_q[l][FlagMissing];
-      status_o[l].framing      = sticky_q[l][FlagFraming];
+      status_o[l]             = '0;
+      status_o[l].lead        = lead[l];
+      status_o[l].locked      = locked[l];
+      status_o[l].beat3_phase = beat3_phase[l];
+      status_o[l].sticky      = sticky_q[l];
     end
     assign err_count_o[l] = count_q[l];
   end

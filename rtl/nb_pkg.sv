@@ -54,14 +54,10 @@ package nb_pkg;
   localparam int unsigned LinkCountWidth = 16;
 
   typedef struct packed {
-    logic [LeadWidth-1:0]  lead;
-    logic                  locked;
-    logic [PhaseWidth-1:0] beat3_phase;
-    logic                  resync;
-    logic                  late;
-    logic                  misaligned;
-    logic                  missing_beat;
-    logic                  framing;
+    logic [LeadWidth-1:0] lead;
+    logic                 locked;
+    phase_t               beat3_phase;
+    link_flags_t          sticky;
   } link_status_t;
 
   // physics objects
@@ -267,6 +263,55 @@ package nb_pkg;
 
   // spy readout stream
   localparam int unsigned SpyStreamWidth = 64;
+
+  // register layouts
+  typedef struct packed {
+    logic [15:0] magic;
+    logic [7:0]  version;
+    logic [6:0]  reserved;
+    logic        tower;
+  } id_reg_t;
+
+  typedef struct packed {
+    logic [16:0] reserved;
+    logic [2:0]  classes;
+    logic [2:0]  links;
+    logic [8:0]  trees;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [28:0] reserved;
+    logic        commit;
+    logic        resync;
+    logic        enable;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_high;
+    epoch_t      epoch;
+    logic [2:0]  reserved_low;
+    logic        restart_scheduled;
+    logic        model_valid;
+    logic        copying;
+    logic        pending;
+    logic        running;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [18:0]               reserved;
+    row_addr_t                 row;
+    logic [WordIndexWidth-1:0] word;
+  } model_addr_reg_t;
+
+  typedef struct packed {
+    logic [17:0]          reserved_high;
+    logic [LeadWidth-1:0] lead;
+    logic                 reserved_mid;
+    logic                 locked;
+    phase_t               beat3_phase;
+    logic [2:0]           reserved_low;
+    link_flags_t          sticky;
+  } link_status_reg_t;
 
   // interrupt causes
   typedef enum int unsigned {

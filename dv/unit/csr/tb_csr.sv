@@ -362,8 +362,14 @@ module tb_csr
         KindW1c: exp = 0;
         default: exp = regs[i].reset;
       endcase
-      if (regs[i].addr == 'h00C)
-        exp = {16'h0, 8'h0, 3'b0, 1'b0, model_valid, copying, pending, running};
+      if (regs[i].addr == 'h00C) begin
+        status_reg_t status = '0;
+        status.running = running;
+        status.pending = pending;
+        status.copying = copying;
+        status.model_valid = model_valid;
+        exp = status;
+      end
       rd(regs[i].addr, exp);
       if (regs[i].kind == KindCtrl) wr('h008, 0);
     end
@@ -653,7 +659,7 @@ module tb_csr
       for (int i = 0; i < 256; i += 37) rd('h400 + 4 * i, i * 3);
     end
     // link status clear and readback, on the last link
-    link_status[NumLinks-1].late = 1;
+    link_status[NumLinks-1].sticky[FlagLate] = 1;
     link_status[NumLinks-1].locked = 1;
     link_status[NumLinks-1].lead = 2;
     link_status[NumLinks-1].beat3_phase = 3;

@@ -230,7 +230,7 @@ module tb_lnk;
           status_errors[l] = mdl.status_points[l][status_next[l]].errors;
           status_next[l]++;
         end
-        check_eq($sformatf("link %0d sticky", l), status[l][LinkStickyBits-1:0], status_bits[l]);
+        check_eq($sformatf("link %0d sticky", l), status[l].sticky, status_bits[l]);
         check_eq($sformatf("link %0d errors", l), err_count[l], status_errors[l]);
         if (err_count[l] == 16'hFFFF) saturated_seen[l] = 1'b1;
       end
@@ -338,7 +338,7 @@ module tb_lnk;
     check_eq("link_error pulses", pulses_seen, mdl.pulse_cycles.num());
     // a reset at the end clears the status, so it is only compared after a disable
     for (int l = 0; l < NumLinks && seg.disable_at_end; l++) begin
-      check_eq($sformatf("link %0d sticky", l), status[l][LinkStickyBits-1:0], mdl.sticky[l]);
+      check_eq($sformatf("link %0d sticky", l), status[l].sticky, mdl.sticky[l]);
       check_eq($sformatf("link %0d errors", l), err_count[l], mdl.count[l]);
       if (seg.enable_at_end) begin
         check_eq($sformatf("link %0d locked", l), status[l].locked, mdl.locked[l]);
@@ -359,7 +359,7 @@ module tb_lnk;
     status_clear = '0;
     step();
     for (int l = 0; l < NumLinks; l++) begin
-      check_eq("sticky after clear", status[l][LinkStickyBits-1:0], 0);
+      check_eq("sticky after clear", status[l].sticky, 0);
     end
   endtask
 
