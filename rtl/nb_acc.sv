@@ -8,10 +8,7 @@ module nb_acc
     localparam int unsigned NumEngines = NumTrees / SlotCycles
 ) (
     input  logic                        clk_i,
-    // assertions sample the reset in their disable condition, the flops use it asynchronously
-    // verilator lint_off SYNCASYNCNET
     input  logic                        rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // leaves, one phase per cycle
     input  logic                        leaf_valid_i,
     input  phase_t                      leaf_phase_i,
@@ -92,9 +89,7 @@ module nb_acc
 
   if (Build == BuildTower) begin : g_class_unused
     // the tower build counts every tree toward class 0, so the class tags go unread
-    // verilator lint_off UNUSEDSIGNAL
     logic unused_class;
-    // verilator lint_on UNUSEDSIGNAL
     assign unused_class = ^leaf_class_i;
   end
 

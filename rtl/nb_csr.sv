@@ -648,8 +648,6 @@ module nb_csr
   assign shd_access = access && (reg_sel == RegModelData)
       && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
 
-  // the disable condition of each check reads the reset synchronously
-  // verilator lint_off SYNCASYNCNET
   `NB_ASSERT(ApbEnableNeedsSelect, apb_penable_i |-> apb_psel_i)
   `NB_ASSERT(ApbSetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
   `NB_ASSERT(
@@ -680,6 +678,5 @@ module nb_csr
   `NB_ASSERT_KNOWN(IrqKnown, irq_o)
   `NB_COVER(CoverModelRead, access && model_read && read_wait_q)
   `NB_COVER(CoverRefused, apb_pslverr_o)
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

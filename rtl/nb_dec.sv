@@ -72,9 +72,7 @@ module nb_dec
       end
 
       // reserved bits of the cut definition
-      // verilator lint_off UNUSEDSIGNAL
       logic unused_reserved;
-      // verilator lint_on UNUSEDSIGNAL
       assign unused_reserved = ^slot.reserved;
     end
   end

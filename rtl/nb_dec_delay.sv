@@ -92,9 +92,7 @@ module nb_dec_delay
 
   if (LineWidth > Width + 1) begin : g_line_spare
     // spare bits of the last macro
-    // verilator lint_off UNUSEDSIGNAL
     logic unused_spare;
-    // verilator lint_on UNUSEDSIGNAL
     assign unused_spare = ^read_line[LineWidth-1:Width+1];
   end
 

@@ -4,10 +4,7 @@ module nb_fsel
   import nb_pkg::*;
 (
     input  logic                                                           clk_i,
-    // disable iff samples the reset, which verilator takes for a synchronous use
-    // verilator lint_off SYNCASYNCNET
     input  logic                                                           rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                                                           fv_valid_i,
     input  bank_t                                                          fv_bank_i,
     input  feature_vec_t                                                   fv_i,

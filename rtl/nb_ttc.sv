@@ -9,9 +9,7 @@ module nb_ttc
     localparam int unsigned SlotTable   = SlotsBehind + 1 + SlotsAhead
 ) (
     input  logic                             clk_i,
-    // verilator lint_off SYNCASYNCNET
     input  logic                             rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic                             enable_i,
     input  logic                             resync_i,
     input  logic                             sw_resync_i,
