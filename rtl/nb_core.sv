@@ -566,16 +566,17 @@ module nb_core
     end
   end
 
-  `NB_ASSERT(DecisionAtFixedLatency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
-  `NB_ASSERT(DecisionInOrder, early.valid |-> early.crossing == flight_crossing_q[Flight-1], clk_i,
+  `NB_ASSERT(decision_at_fixed_latency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
+  `NB_ASSERT(decision_in_order, early.valid |-> early.crossing == flight_crossing_q[Flight-1],
+             clk_i, rst_n)
+  `NB_ASSERT(decision_epoch_bound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
              rst_n)
-  `NB_ASSERT(DecisionEpochBound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
-             rst_n)
-  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
+  `NB_ASSERT(decision_bank_is_epoch_bit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
              clk_i, rst_n)
   // the model bus never writes a bank that an event in flight is evaluated by
-  `NB_ASSERT(NoWriteIntoFlightBank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i, rst_n)
-  `NB_ASSERT(NoWriteIntoActiveBank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
+  `NB_ASSERT(no_write_into_flight_bank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i,
+             rst_n)
+  `NB_ASSERT(no_write_into_active_bank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
 `endif
 
 endmodule

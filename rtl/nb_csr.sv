@@ -648,35 +648,35 @@ module nb_csr
   assign shd_access = access && (reg_sel == RegModelData)
       && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
 
-  `NB_ASSERT(ApbEnableNeedsSelect, apb_penable_i |-> apb_psel_i)
-  `NB_ASSERT(ApbSetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  `NB_ASSERT(apb_enable_needs_select, apb_penable_i |-> apb_psel_i)
+  `NB_ASSERT(apb_setup_then_access, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
   `NB_ASSERT(
-      ApbHoldWhileWaiting,
+      apb_hold_while_waiting,
       apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_psel_i && apb_penable_i && $stable
       (apb_paddr_i) && $stable(apb_pwrite_i) && $stable(apb_pwdata_i) && $stable(apb_pstrb_i))
-  `NB_ASSERT(ApbReadyInAccess, apb_pready_o |-> apb_psel_i && apb_penable_i)
-  `NB_ASSERT(ApbErrorWithReady, apb_pslverr_o |-> apb_pready_o)
-  `NB_ASSERT(ApbOneWaitState, apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o)
-  `NB_ASSERT(ApbHoldFromSetup, apb_psel_i && !apb_penable_i |=> $stable
-                               ({apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i}))
+  `NB_ASSERT(apb_ready_in_access, apb_pready_o |-> apb_psel_i && apb_penable_i)
+  `NB_ASSERT(apb_error_with_ready, apb_pslverr_o |-> apb_pready_o)
+  `NB_ASSERT(apb_one_wait_state, apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_pready_o)
+  `NB_ASSERT(apb_hold_from_setup, apb_psel_i && !apb_penable_i |=> $stable
+                                  ({apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i}))
   // the registered requests are exactly the decode of the access in their cycle
-  `NB_ASSERT(ResyncInCompletion, sw_resync_o == (wr && ctrl_sel && ctrl_wdata.resync))
-  `NB_ASSERT(CommitInCompletion, commit_req_o == (wr && ctrl_sel && ctrl_wdata.commit))
-  `NB_ASSERT(ResyncIsPulse, sw_resync_o |=> !sw_resync_o)
-  `NB_ASSERT(CommitIsPulse, commit_req_o |=> !commit_req_o)
-  `NB_ASSERT(ShadowInFirstAccess, shd_req_o == shd_access)
-  `NB_ASSERT(ExtInCompletion, ext_req_o == (complete && (reg_sel == RegExt)))
-  `NB_ASSERT(RequestHeld, shd_req_o || ext_req_o |-> request_held)
-  `NB_ASSERT(ExtRefusedReadIsZero, ext_req_o && !ext_write_o && ext_err_i |-> ext_rdata_i == '0)
-  `NB_ASSERT(ShadowReadAnswered, read_wait_q |-> shd_ack_i)
-  `NB_ASSERT(ShadowAckExpected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
-  `NB_ASSERT(ShadowWriteAnswered, shd_req_o && shd_write_o |-> shd_ack_i)
-  `NB_ASSERT_ONEHOT0(PrescaleClearOneHot, prescale_clear_q)
-  `NB_ASSERT_KNOWN(ApbReadyKnown, apb_pready_o)
-  `NB_ASSERT_KNOWN(ApbErrorKnown, apb_pslverr_o)
-  `NB_ASSERT_KNOWN(ApbDataKnown, apb_pready_o ? apb_prdata_o : '0)
-  `NB_ASSERT_KNOWN(IrqKnown, irq_o)
-  `NB_COVER(CoverModelRead, access && model_read && read_wait_q)
-  `NB_COVER(CoverRefused, apb_pslverr_o)
+  `NB_ASSERT(resync_in_completion, sw_resync_o == (wr && ctrl_sel && ctrl_wdata.resync))
+  `NB_ASSERT(commit_in_completion, commit_req_o == (wr && ctrl_sel && ctrl_wdata.commit))
+  `NB_ASSERT(resync_is_pulse, sw_resync_o |=> !sw_resync_o)
+  `NB_ASSERT(commit_is_pulse, commit_req_o |=> !commit_req_o)
+  `NB_ASSERT(shadow_in_first_access, shd_req_o == shd_access)
+  `NB_ASSERT(ext_in_completion, ext_req_o == (complete && (reg_sel == RegExt)))
+  `NB_ASSERT(request_matches_access, shd_req_o || ext_req_o |-> request_held)
+  `NB_ASSERT(ext_refused_read_is_zero, ext_req_o && !ext_write_o && ext_err_i |-> ext_rdata_i == '0)
+  `NB_ASSERT(shadow_read_answered, read_wait_q |-> shd_ack_i)
+  `NB_ASSERT(shadow_ack_expected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
+  `NB_ASSERT(shadow_write_answered, shd_req_o && shd_write_o |-> shd_ack_i)
+  `NB_ASSERT_ONEHOT0(prescale_clear_one_hot, prescale_clear_q)
+  `NB_ASSERT_KNOWN(apb_ready_known, apb_pready_o)
+  `NB_ASSERT_KNOWN(apb_error_known, apb_pslverr_o)
+  `NB_ASSERT_KNOWN(apb_data_known, apb_pready_o ? apb_prdata_o : '0)
+  `NB_ASSERT_KNOWN(irq_known, irq_o)
+  `NB_COVER(model_read_completes, access && model_read && read_wait_q)
+  `NB_COVER(access_refused, apb_pslverr_o)
 
 endmodule

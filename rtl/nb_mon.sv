@@ -256,23 +256,22 @@ module nb_mon
   assign snapshot_o = snapshot_q;
 
   // checks
-  `NB_ASSERT(RequestInRange, reg_req_i |-> (reg_addr_i >> RangeShift) == (AddrBase >> RangeShift))
-  `NB_ASSERT(SlotWhileRunning, slot_start_i |-> running_i)
-  `NB_ASSERT(RestartAtCrossingZero, restart_i |-> slot_start_i && (crossing_i == '0))
-  `NB_ASSERT(PassNeedsRaw, dec_valid_i |-> (pass_i & ~raw_i) == '0)
-  `NB_ASSERT(OrbitsWithinWindow,
+  `NB_ASSERT(request_in_range, reg_req_i |-> (reg_addr_i >> RangeShift) == (AddrBase >> RangeShift))
+  `NB_ASSERT(slot_while_running, slot_start_i |-> running_i)
+  `NB_ASSERT(restart_at_crossing_zero, restart_i |-> slot_start_i && (crossing_i == '0))
+  `NB_ASSERT(pass_needs_raw, dec_valid_i |-> (pass_i & ~raw_i) == '0)
+  `NB_ASSERT(orbits_within_window,
              (window_len_q != '0) |-> (window_orbits_q != '0) && (window_orbits_q <= window_len_q))
-  `NB_ASSERT(SnapOnlyAtStart, mark.snap |-> mark.start)
-  `NB_ASSERT(SeqStepsWithSnapshot, snapshot_q |-> seq_q == $past(seq_q) + 1'b1)
-  `NB_ASSERT(BankValidAfterSnapshot, snapshot_q |-> bank_valid_q)
-  `NB_ASSERT_KNOWN(DecisionKnown, dec_valid_i ? {dec_error_i, dec_playback_i, raw_i, pass_i} : '0)
-  `NB_ASSERT_KNOWN(CountersKnown, counting_q ? {events_q, errors_q, raw_q, pass_q} : '0)
-  `NB_ASSERT_KNOWN(RequestKnown, reg_req_i)
-  `NB_ASSERT_KNOWN(ReadDataKnown, reg_req_i ? {reg_rdata_o, reg_err_o} : '0)
-  `NB_ASSERT_KNOWN(SnapshotKnown, snapshot_o)
-  `NB_COVER(CoverDecisionAtBoundary, mark.start && live)
-  `NB_COVER(CoverEarlySnapshot,
-            restart_i && (window_len_q != '0) && (window_orbits_q != window_len_q))
-  `NB_COVER(CoverSaturation, good && (raw_q[0] == '1) && raw_i[0])
+  `NB_ASSERT(snap_only_at_start, mark.snap |-> mark.start)
+  `NB_ASSERT(seq_steps_with_snapshot, snapshot_q |-> seq_q == $past(seq_q) + 1'b1)
+  `NB_ASSERT(bank_valid_after_snapshot, snapshot_q |-> bank_valid_q)
+  `NB_ASSERT_KNOWN(decision_known, dec_valid_i ? {dec_error_i, dec_playback_i, raw_i, pass_i} : '0)
+  `NB_ASSERT_KNOWN(counters_known, counting_q ? {events_q, errors_q, raw_q, pass_q} : '0)
+  `NB_ASSERT_KNOWN(request_known, reg_req_i)
+  `NB_ASSERT_KNOWN(read_data_known, reg_req_i ? {reg_rdata_o, reg_err_o} : '0)
+  `NB_ASSERT_KNOWN(snapshot_known, snapshot_o)
+  `NB_COVER(decision_at_boundary, mark.start && live)
+  `NB_COVER(early_snapshot, restart_i && (window_len_q != '0) && (window_orbits_q != window_len_q))
+  `NB_COVER(raw_count_saturates, good && (raw_q[0] == '1) && raw_i[0])
 
 endmodule

@@ -22,6 +22,6 @@ module nb_rst_sync (
   assign rst_no = sync_q[Stages-1];
 
   // checked without a disable because rst_ni is the synchronized signal itself
-  `NB_ASSERT(ReleaseInOrder, $rose(rst_no) |-> $past(sync_q[0]), clk_i, 1'b1)
+  `NB_ASSERT(release_in_order, $rose(rst_no) |-> $past(sync_q[0]), clk_i, 1'b1)
 
 endmodule
