@@ -26,7 +26,6 @@ module nb_acc
   localparam int unsigned NumScored = (Build == BuildTower) ? 1 : NumClasses;
   localparam int unsigned LeafOffset = 1 << (LeafWidth - 1);
   localparam int unsigned TotalOffset = NumTrees * LeafOffset;
-  localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
 
   typedef logic [AccWidth-1:0] acc_t;
   typedef logic [PhaseSumWidth-1:0] phase_sum_t;

@@ -61,119 +61,117 @@ module nb_core
   );
 
   // configuration and status
-  logic                                                 enable;
-  logic                                                 sw_resync;
-  logic                                                 commit_req;
-  logic      [   OrbitLenWidth-1:0]                     orbit_len;
-  logic      [ResyncDelayWidth-1:0]                     resync_delay;
-  logic      [   OutDelayWidth-1:0]                     out_delay;
-  logic      [        NumLinks-1:0]                     link_en;
-  logic      [   CrossingWidth-1:0]                     quiet_start;
-  logic      [   OrbitLenWidth-1:0]                     quiet_len;
-  logic      [         PtWidth-1:0]                     ht_threshold;
-  logic      [   Dr2ShiftWidth-1:0]                     dr2_shift;
-  algo_vec_t                                            default_word;
-  logic                                                 default_accept;
-  algo_vec_t                                            mask;
-  algo_vec_t                                            veto;
-  logic      [        NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
-  logic      [        NumAlgos-1:0]                     prescale_clear;
-  logic                                                 counter_clear;
-  logic                                                 sine_we;
-  logic      [  SineIndexWidth-1:0]                     sine_addr;
-  logic      [       SineWidth-1:0]                     sine_wdata;
-  logic      [  SineIndexWidth-1:0]                     sine_raddr;
-  logic      [       SineWidth-1:0]                     sine_rdata;
-  logic      [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
+  logic                                                    enable;
+  logic                                                    sw_resync;
+  logic                                                    commit_req;
+  logic         [   OrbitLenWidth-1:0]                     orbit_len;
+  logic         [ResyncDelayWidth-1:0]                     resync_delay;
+  logic         [   OutDelayWidth-1:0]                     out_delay;
+  logic         [        NumLinks-1:0]                     link_en;
+  logic         [   CrossingWidth-1:0]                     quiet_start;
+  logic         [   OrbitLenWidth-1:0]                     quiet_len;
+  logic         [         PtWidth-1:0]                     ht_threshold;
+  logic         [   Dr2ShiftWidth-1:0]                     dr2_shift;
+  algo_vec_t                                               default_word;
+  logic                                                    default_accept;
+  algo_vec_t                                               mask;
+  algo_vec_t                                               veto;
+  logic         [        NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
+  logic         [        NumAlgos-1:0]                     prescale_clear;
+  logic                                                    counter_clear;
+  logic                                                    sine_we;
+  logic         [  SineIndexWidth-1:0]                     sine_addr;
+  logic         [       SineWidth-1:0]                     sine_wdata;
+  logic         [  SineIndexWidth-1:0]                     sine_raddr;
+  logic         [       SineWidth-1:0]                     sine_rdata;
+  logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
 
   // timing
-  logic                                                 running;
-  phase_t                                               phase;
-  crossing_t                                            crossing;
-  logic      [ OrbitCountWidth-1:0]                     orbit;
-  logic                                                 restart;
-  logic                                                 restart_scheduled;
-  logic                                                 window_open;
-  logic      [ WindowLeftWidth-1:0]                     window_left;
+  logic                                                    running;
+  phase_t                                                  phase;
+  crossing_t                                               crossing;
+  logic         [ OrbitCountWidth-1:0]                     orbit;
+  logic                                                    restart;
+  logic                                                    restart_scheduled;
+  logic                                                    window_open;
+  logic         [ WindowLeftWidth-1:0]                     window_left;
 
   // slot table for the link writers
-  localparam int unsigned SlotsBehind = 2;
-  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
-  logic                                                   phase_valid;
-  logic                                                   resync_pulse;
-  logic         [      SlotTable-1:0]                     slot_valid;
-  crossing_t    [      SlotTable-1:0]                     slot_crossing;
+  logic                                                    phase_valid;
+  logic                                                    resync_pulse;
+  logic         [       SlotTable-1:0]                     slot_valid;
+  crossing_t    [       SlotTable-1:0]                     slot_crossing;
 
   // links
-  logic                                                   evt_valid;
-  payload_t                                               evt_payload;
-  tag_t                                                   evt_tag;
-  logic                                                   evt_read;
-  link_status_t [       NumLinks-1:0]                     link_status;
-  logic         [       NumLinks-1:0][LinkCountWidth-1:0] link_errors;
-  logic                                                   link_error;
-  logic                                                   event_error;
+  logic                                                    evt_valid;
+  payload_t                                                evt_payload;
+  tag_t                                                    evt_tag;
+  logic                                                    evt_read;
+  link_status_t [        NumLinks-1:0]                     link_status;
+  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors;
+  logic                                                    link_error;
+  logic                                                    event_error;
 
   // model
-  model_wr_t                                              model_wr;
-  bank_t                                                  bank;
-  epoch_t                                                 epoch;
-  logic                                                   model_valid;
-  logic                                                   copying;
-  logic                                                   pending;
-  logic                                                   commit_done;
-  logic                                                   commit_abort;
-  logic         [AbortCountWidth-1:0]                     abort_count;
-  logic                                                   shd_req;
-  logic                                                   shd_write;
-  row_addr_t                                              shd_row;
-  logic         [ WordIndexWidth-1:0]                     shd_word;
-  logic         [   ApbDataWidth-1:0]                     shd_wdata;
-  logic                                                   shd_ack;
-  logic                                                   shd_err;
-  logic         [   ApbDataWidth-1:0]                     shd_rdata;
+  model_wr_t                                               model_wr;
+  bank_t                                                   bank;
+  epoch_t                                                  epoch;
+  logic                                                    model_valid;
+  logic                                                    copying;
+  logic                                                    pending;
+  logic                                                    commit_done;
+  logic                                                    commit_abort;
+  logic         [ AbortCountWidth-1:0]                     abort_count;
+  logic                                                    shd_req;
+  logic                                                    shd_write;
+  row_addr_t                                               shd_row;
+  logic         [  WordIndexWidth-1:0]                     shd_word;
+  logic         [    ApbDataWidth-1:0]                     shd_wdata;
+  logic                                                    shd_ack;
+  logic                                                    shd_err;
+  logic         [    ApbDataWidth-1:0]                     shd_rdata;
 
   // pipeline
-  logic                                                   fv_valid;
-  feature_vec_t                                           fv;
-  tag_t                                                   fv_tag;
-  logic                                                   leaf_valid;
-  phase_t                                                 leaf_phase;
-  leaf_t        [     NumEngines-1:0]                     leaf;
-  class_t       [     NumEngines-1:0]                     leaf_class;
-  tag_t                                                   leaf_tag;
-  logic                                                   score_valid;
-  score_vec_t                                             score;
-  tag_t                                                   score_tag;
-  decision_t                                              early;
-  algo_vec_t                                              due;
-  algo_vec_t                                              raw;
-  algo_vec_t                                              pass;
+  logic                                                    fv_valid;
+  feature_vec_t                                            fv;
+  tag_t                                                    fv_tag;
+  logic                                                    leaf_valid;
+  phase_t                                                  leaf_phase;
+  leaf_t        [      NumEngines-1:0]                     leaf;
+  class_t       [      NumEngines-1:0]                     leaf_class;
+  tag_t                                                    leaf_tag;
+  logic                                                    score_valid;
+  score_vec_t                                              score;
+  tag_t                                                    score_tag;
+  decision_t                                               early;
+  algo_vec_t                                               due;
+  algo_vec_t                                               raw;
+  algo_vec_t                                               pass;
 
   // monitor and spy registers
-  logic                                                   ext_req;
-  logic                                                   ext_write;
-  logic         [   ApbAddrWidth-1:0]                     ext_addr;
-  logic         [   ApbDataWidth-1:0]                     ext_wdata;
-  logic         [   ApbDataWidth-1:0]                     ext_rdata;
-  logic                                                   ext_err;
-  logic                                                   mon_snapshot;
-  logic                                                   spy_stopped;
-  logic                                                   spy_done;
+  logic                                                    ext_req;
+  logic                                                    ext_write;
+  logic         [    ApbAddrWidth-1:0]                     ext_addr;
+  logic         [    ApbDataWidth-1:0]                     ext_wdata;
+  logic         [    ApbDataWidth-1:0]                     ext_rdata;
+  logic                                                    ext_err;
+  logic                                                    mon_snapshot;
+  logic                                                    spy_stopped;
+  logic                                                    spy_done;
 
   // playback into the link receivers
-  logic                                                   pb_active;
-  logic                                                   pb_valid;
-  payload_t                                               pb_payload;
-  err_cause_t                                             pb_cause;
-  link_mask_t                                             pb_link_err;
-  logic                                                   evt_live;
-  logic                                                   pb_due_valid;
-  algo_vec_t                                              pb_due;
-  logic                                                   playing;
+  logic                                                    pb_active;
+  logic                                                    pb_valid;
+  payload_t                                                pb_payload;
+  err_cause_t                                              pb_cause;
+  link_mask_t                                              pb_link_err;
+  logic                                                    evt_live;
+  logic                                                    pb_due_valid;
+  algo_vec_t                                               pb_due;
+  logic                                                    playing;
 
   // read cycle of every slot while running
-  logic                                                   slot_start;
+  logic                                                    slot_start;
 
   assign slot_start = enable && running && (phase == '0);
 

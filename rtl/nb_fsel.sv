@@ -16,7 +16,6 @@ module nb_fsel
     output feature_t       [NumNodes-1:0]                                  node_x_o
 );
 
-  localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
 
   // fanout register
   logic         fanout_clk;

@@ -3,10 +3,8 @@
 module nb_lnk
   import nb_pkg::*;
 #(
-    parameter int unsigned NumLinks = ObjLinks,
-    parameter int unsigned LinkWidth = ObjLinkWidth,
-    parameter int unsigned SlotsBehind = 2,
-    localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth
+    parameter int unsigned NumLinks  = ObjLinks,
+    parameter int unsigned LinkWidth = ObjLinkWidth
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -52,7 +50,6 @@ module nb_lnk
     output logic                                                 event_error_o
 );
 
-  localparam int unsigned CurrentSlot = SlotsBehind;
   localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth;
   localparam logic [LinkCountWidth:0] CountMax = {1'b0, {LinkCountWidth{1'b1}}};
 
@@ -166,8 +163,7 @@ module nb_lnk
 
     // records that end before the run-start resync has set the phase are discarded
     nb_lnk_align #(
-        .LinkWidth  (LinkWidth),
-        .SlotsBehind(SlotsBehind)
+        .LinkWidth(LinkWidth)
     ) u_align (
         .clk_i,
         .rst_ni,

@@ -4,8 +4,6 @@ module nb_lnk_align
   import nb_pkg::*;
 #(
     parameter  int unsigned LinkWidth   = ObjLinkWidth,
-    parameter  int unsigned SlotsBehind = 2,
-    localparam int unsigned SlotTable   = SlotsBehind + 1 + AlignDepth,
     localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth
 ) (
     input  logic                           clk_i,
@@ -34,7 +32,6 @@ module nb_lnk_align
     output logic      [     LeadWidth-1:0] lead_o
 );
 
-  localparam int unsigned CurrentSlot = SlotsBehind;
   localparam int unsigned CountWidth = $clog2(LockCount);
 
   typedef logic [LeadWidth-1:0] lead_t;

@@ -23,6 +23,8 @@ package nb_pkg;
   typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic [CrossingWidth-1:0] crossing_t;
 
+  localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
+
   // links and beats
   localparam int unsigned BeatsPerEvent = 4;
   localparam int unsigned BeatWidth = 2;
@@ -36,6 +38,12 @@ package nb_pkg;
   localparam int unsigned AlignDepth = 4;
   localparam int unsigned LeadWidth = 2;
   localparam int unsigned LockCount = 4;
+
+  // slot table seen by the link writers, from SlotsBehind slots behind the current slot to
+  // AlignDepth slots ahead of it
+  localparam int unsigned SlotsBehind = 2;
+  localparam int unsigned CurrentSlot = SlotsBehind;
+  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
 
   typedef logic [PayloadWidth-1:0] payload_t;
   typedef logic [MaxLinks-1:0] link_mask_t;

@@ -21,7 +21,6 @@ module nb_tree
 
   localparam int unsigned Depth = LatFsel + LatTree;
   localparam int unsigned ReadStages = Depth - 1;
-  localparam phase_t LastPhase = phase_t'(SlotCycles - 1);
 
   typedef logic [NumBanks-1:0][SlotCycles-1:0] record_en_t;
 

@@ -146,7 +146,7 @@ module nb_tree_engine
   logic                leaf_more;
   logic [NumBanks-1:0] bank_written;
 
-  assign leaf_more = leaf_valid_o && leaf_phase_o != phase_t'(SlotCycles - 1);
+  assign leaf_more = leaf_valid_o && leaf_phase_o != LastPhase;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     assign bank_written[b] = |{row_low_en_i[b], row_high_en_i[b]};

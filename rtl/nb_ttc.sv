@@ -2,12 +2,7 @@
 
 module nb_ttc
   import nb_pkg::*;
-#(
-    // slot table seen by the link writers, offsets -SlotsBehind to +SlotsAhead of the current slot
-    parameter  int unsigned SlotsBehind = 2,
-    parameter  int unsigned SlotsAhead  = AlignDepth,
-    localparam int unsigned SlotTable   = SlotsBehind + 1 + SlotsAhead
-) (
+(
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             enable_i,
@@ -33,7 +28,6 @@ module nb_ttc
 );
 
   localparam int unsigned SlotCountWidth = ResyncDelayWidth;
-  localparam int unsigned CurrentSlot = SlotsBehind;
   localparam int unsigned WindowEndWidth = OrbitLenWidth + 1;
   localparam logic [ResyncDelayWidth-1:0] DelayFloor = ResyncDelayWidth'(ResyncDelayMin);
 
@@ -73,8 +67,8 @@ module nb_ttc
   slot_count_t                        resync_slots;
 
   crossing_t                          last_crossing_q;
-  crossing_t   [        SlotsAhead:1] ahead_q;
-  crossing_t   [        SlotsAhead:1] ahead_d;
+  crossing_t   [        AlignDepth:1] ahead_q;
+  crossing_t   [        AlignDepth:1] ahead_d;
   crossing_t                          next_crossing;
   logic                               wrap_now;
   logic        [ OrbitCountWidth-1:0] orbit_q;
@@ -171,16 +165,16 @@ module nb_ttc
     ahead_d = ahead_q;
     orbit_d = orbit_q;
     if (restart_now) begin
-      for (int unsigned k = 1; k <= SlotsAhead; k++) begin
+      for (int unsigned k = 1; k <= AlignDepth; k++) begin
         ahead_d[k] = crossing_t'(k);
       end
       orbit_d = '0;
     end else if (boundary) begin
-      for (int unsigned k = 1; k < SlotsAhead; k++) begin
+      for (int unsigned k = 1; k < AlignDepth; k++) begin
         ahead_d[k] = ahead_q[k+1];
       end
-      ahead_d[SlotsAhead] = (ahead_q[SlotsAhead] == last_crossing_q) ? '0
-          : ahead_q[SlotsAhead] + crossing_t'(1);
+      ahead_d[AlignDepth] = (ahead_q[AlignDepth] == last_crossing_q) ? '0
+          : ahead_q[AlignDepth] + crossing_t'(1);
       if (wrap_now) begin
         orbit_d = orbit_q + OrbitCountWidth'(1);
       end
@@ -201,7 +195,7 @@ module nb_ttc
       slot_crossing_d[CurrentSlot] = next_crossing;
     end
 
-    for (int unsigned k = 1; k <= SlotsAhead; k++) begin
+    for (int unsigned k = 1; k <= AlignDepth; k++) begin
       if (later_d && (slot_count_t'(k) >= later_left_d)) begin
         slot_valid_d[CurrentSlot+k] = 1'b1;
         slot_crossing_d[CurrentSlot+k] = crossing_t'(slot_count_t'(slot_count_t'(k) - later_left_d));
@@ -300,7 +294,6 @@ module nb_ttc
   assign slot_crossing_o     = slot_crossing_q;
 
   // checks
-  `NB_ASSERT_INIT(table_covers_lead, SlotsAhead == AlignDepth)
   `NB_ASSERT(phase_steps, phase_valid_q && $past(phase_valid_q) && !$past(resync_now)
                           |-> phase_q == $past(phase_q) + phase_t'(1))
   `NB_ASSERT(running_needs_phase, running_q |-> phase_valid_q)

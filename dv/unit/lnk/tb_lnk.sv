@@ -4,8 +4,6 @@ module tb_lnk;
   import nb_pkg::*;
   import tb_lnk_pkg::*;
 
-  localparam int unsigned SlotsBehind = 2;
-  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
   localparam int unsigned Watchdog = 200000;
 
   // clock and dut signals
@@ -65,9 +63,7 @@ module tb_lnk;
   // initial state
   initial rst_n = 1'b0;
 
-  nb_ttc #(
-      .SlotsBehind(SlotsBehind)
-  ) u_ttc (
+  nb_ttc u_ttc (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .enable_i           (enable),
@@ -92,9 +88,8 @@ module tb_lnk;
   );
 
   nb_lnk #(
-      .NumLinks   (NumLinks),
-      .LinkWidth  (LinkWidth),
-      .SlotsBehind(SlotsBehind)
+      .NumLinks (NumLinks),
+      .LinkWidth(LinkWidth)
   ) u_lnk (
       .clk_i          (clk),
       .rst_ni         (rst_n),

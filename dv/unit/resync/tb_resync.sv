@@ -9,8 +9,6 @@ module tb_resync;
   import nb_pkg::*;
   import nb_model_pkg::*;
 
-  localparam int unsigned SlotsBehind = 2;
-  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
   localparam int unsigned NumLinks = ObjLinks;
   localparam int Watchdog = 100000;
   localparam int unsigned AddrCtrl = 'h008;
@@ -148,9 +146,7 @@ module tb_resync;
       .spy_done_i         (1'b0)
   );
 
-  nb_ttc #(
-      .SlotsBehind(SlotsBehind)
-  ) u_ttc (
+  nb_ttc u_ttc (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .enable_i           (enable),
