@@ -25,7 +25,7 @@ module nb_core
     input  logic      [  ApbAddrWidth-1:0]                apb_paddr_i,
     input  logic      [  ApbDataWidth-1:0]                apb_pwdata_i,
     input  logic      [ApbDataWidth/8-1:0]                apb_pstrb_i,
-    input  logic      [               2:0]                apb_pprot_i,
+    input  logic      [  ApbProtWidth-1:0]                apb_pprot_i,
     output logic      [  ApbDataWidth-1:0]                apb_prdata_o,
     output logic                                          apb_pready_o,
     output logic                                          apb_pslverr_o,
@@ -33,7 +33,7 @@ module nb_core
     // decision
     output decision_t                                     dec_o,
     // spy readout
-    output logic      [              63:0]                spy_tdata_o,
+    output logic      [SpyStreamWidth-1:0]                spy_tdata_o,
     output logic                                          spy_tlast_o,
     output logic                                          spy_tvalid_o,
     input  logic                                          spy_tready_i
@@ -61,119 +61,117 @@ module nb_core
   );
 
   // configuration and status
-  logic                                                 enable;
-  logic                                                 sw_resync;
-  logic                                                 commit_req;
-  logic      [   OrbitLenWidth-1:0]                     orbit_len;
-  logic      [ResyncDelayWidth-1:0]                     resync_delay;
-  logic      [   OutDelayWidth-1:0]                     out_delay;
-  logic      [        NumLinks-1:0]                     link_en;
-  logic      [   CrossingWidth-1:0]                     quiet_start;
-  logic      [   OrbitLenWidth-1:0]                     quiet_len;
-  logic      [         PtWidth-1:0]                     ht_threshold;
-  logic      [   Dr2ShiftWidth-1:0]                     dr2_shift;
-  algo_vec_t                                            default_word;
-  logic                                                 default_accept;
-  algo_vec_t                                            mask;
-  algo_vec_t                                            veto;
-  logic      [        NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
-  logic      [        NumAlgos-1:0]                     prescale_clear;
-  logic                                                 counter_clear;
-  logic                                                 sine_we;
-  logic      [  SineIndexWidth-1:0]                     sine_addr;
-  logic      [       SineWidth-1:0]                     sine_wdata;
-  logic      [  SineIndexWidth-1:0]                     sine_raddr;
-  logic      [       SineWidth-1:0]                     sine_rdata;
-  logic      [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
+  logic                                                    enable;
+  logic                                                    sw_resync;
+  logic                                                    commit_req;
+  logic         [   OrbitLenWidth-1:0]                     orbit_len;
+  logic         [ResyncDelayWidth-1:0]                     resync_delay;
+  logic         [   OutDelayWidth-1:0]                     out_delay;
+  logic         [        NumLinks-1:0]                     link_en;
+  logic         [   CrossingWidth-1:0]                     quiet_start;
+  logic         [   OrbitLenWidth-1:0]                     quiet_len;
+  logic         [         PtWidth-1:0]                     ht_threshold;
+  logic         [   Dr2ShiftWidth-1:0]                     dr2_shift;
+  algo_vec_t                                               default_word;
+  logic                                                    default_accept;
+  algo_vec_t                                               mask;
+  algo_vec_t                                               veto;
+  logic         [        NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
+  logic         [        NumAlgos-1:0]                     prescale_clear;
+  logic                                                    counter_clear;
+  logic                                                    sine_we;
+  logic         [  SineIndexWidth-1:0]                     sine_addr;
+  logic         [       SineWidth-1:0]                     sine_wdata;
+  logic         [  SineIndexWidth-1:0]                     sine_raddr;
+  logic         [       SineWidth-1:0]                     sine_rdata;
+  logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
 
   // timing
-  logic                                                 running;
-  phase_t                                               phase;
-  crossing_t                                            crossing;
-  logic      [ OrbitCountWidth-1:0]                     orbit;
-  logic                                                 restart;
-  logic                                                 restart_scheduled;
-  logic                                                 window_open;
-  logic      [ WindowLeftWidth-1:0]                     window_left;
+  logic                                                    running;
+  phase_t                                                  phase;
+  crossing_t                                               crossing;
+  logic         [ OrbitCountWidth-1:0]                     orbit;
+  logic                                                    restart;
+  logic                                                    restart_scheduled;
+  logic                                                    window_open;
+  logic         [ WindowLeftWidth-1:0]                     window_left;
 
   // slot table for the link writers
-  localparam int unsigned SlotsBehind = 2;
-  localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth;
-  logic                                                   phase_valid;
-  logic                                                   resync_pulse;
-  logic         [      SlotTable-1:0]                     slot_valid;
-  crossing_t    [      SlotTable-1:0]                     slot_crossing;
+  logic                                                    phase_valid;
+  logic                                                    resync_pulse;
+  logic         [       SlotTable-1:0]                     slot_valid;
+  crossing_t    [       SlotTable-1:0]                     slot_crossing;
 
   // links
-  logic                                                   evt_valid;
-  payload_t                                               evt_payload;
-  tag_t                                                   evt_tag;
-  logic                                                   evt_read;
-  link_status_t [       NumLinks-1:0]                     link_status;
-  logic         [       NumLinks-1:0][LinkCountWidth-1:0] link_errors;
-  logic                                                   link_error;
-  logic                                                   event_error;
+  logic                                                    evt_valid;
+  payload_t                                                evt_payload;
+  tag_t                                                    evt_tag;
+  logic                                                    evt_read;
+  link_status_t [        NumLinks-1:0]                     link_status;
+  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors;
+  logic                                                    link_error;
+  logic                                                    event_error;
 
   // model
-  model_wr_t                                              model_wr;
-  bank_t                                                  bank;
-  epoch_t                                                 epoch;
-  logic                                                   model_valid;
-  logic                                                   copying;
-  logic                                                   pending;
-  logic                                                   commit_done;
-  logic                                                   commit_abort;
-  logic         [AbortCountWidth-1:0]                     abort_count;
-  logic                                                   shd_req;
-  logic                                                   shd_write;
-  row_addr_t                                              shd_row;
-  logic         [ WordIndexWidth-1:0]                     shd_word;
-  logic         [   ApbDataWidth-1:0]                     shd_wdata;
-  logic                                                   shd_ack;
-  logic                                                   shd_err;
-  logic         [   ApbDataWidth-1:0]                     shd_rdata;
+  model_wr_t                                               model_wr;
+  bank_t                                                   bank;
+  epoch_t                                                  epoch;
+  logic                                                    model_valid;
+  logic                                                    copying;
+  logic                                                    pending;
+  logic                                                    commit_done;
+  logic                                                    commit_abort;
+  logic         [ AbortCountWidth-1:0]                     abort_count;
+  logic                                                    shd_req;
+  logic                                                    shd_write;
+  row_addr_t                                               shd_row;
+  logic         [  WordIndexWidth-1:0]                     shd_word;
+  logic         [    ApbDataWidth-1:0]                     shd_wdata;
+  logic                                                    shd_ack;
+  logic                                                    shd_err;
+  logic         [    ApbDataWidth-1:0]                     shd_rdata;
 
   // pipeline
-  logic                                                   fv_valid;
-  feature_vec_t                                           fv;
-  tag_t                                                   fv_tag;
-  logic                                                   leaf_valid;
-  phase_t                                                 leaf_phase;
-  leaf_t        [     NumEngines-1:0]                     leaf;
-  class_t       [     NumEngines-1:0]                     leaf_class;
-  tag_t                                                   leaf_tag;
-  logic                                                   score_valid;
-  score_vec_t                                             score;
-  tag_t                                                   score_tag;
-  decision_t                                              early;
-  algo_vec_t                                              due;
-  algo_vec_t                                              raw;
-  algo_vec_t                                              pass;
+  logic                                                    fv_valid;
+  feature_vec_t                                            fv;
+  tag_t                                                    fv_tag;
+  logic                                                    leaf_valid;
+  phase_t                                                  leaf_phase;
+  leaf_t        [      NumEngines-1:0]                     leaf;
+  class_t       [      NumEngines-1:0]                     leaf_class;
+  tag_t                                                    leaf_tag;
+  logic                                                    score_valid;
+  score_vec_t                                              score;
+  tag_t                                                    score_tag;
+  decision_t                                               early;
+  algo_vec_t                                               due;
+  algo_vec_t                                               raw;
+  algo_vec_t                                               pass;
 
   // monitor and spy registers
-  logic                                                   ext_req;
-  logic                                                   ext_write;
-  logic         [   ApbAddrWidth-1:0]                     ext_addr;
-  logic         [   ApbDataWidth-1:0]                     ext_wdata;
-  logic         [   ApbDataWidth-1:0]                     ext_rdata;
-  logic                                                   ext_err;
-  logic                                                   mon_snapshot;
-  logic                                                   spy_stopped;
-  logic                                                   spy_done;
+  logic                                                    ext_req;
+  logic                                                    ext_write;
+  logic         [    ApbAddrWidth-1:0]                     ext_addr;
+  logic         [    ApbDataWidth-1:0]                     ext_wdata;
+  logic         [    ApbDataWidth-1:0]                     ext_rdata;
+  logic                                                    ext_err;
+  logic                                                    mon_snapshot;
+  logic                                                    spy_stopped;
+  logic                                                    spy_done;
 
   // playback into the link receivers
-  logic                                                   pb_active;
-  logic                                                   pb_valid;
-  payload_t                                               pb_payload;
-  err_cause_t                                             pb_cause;
-  link_mask_t                                             pb_link_err;
-  logic                                                   evt_live;
-  logic                                                   pb_due_valid;
-  algo_vec_t                                              pb_due;
-  logic                                                   playing;
+  logic                                                    pb_active;
+  logic                                                    pb_valid;
+  payload_t                                                pb_payload;
+  err_cause_t                                              pb_cause;
+  link_mask_t                                              pb_link_err;
+  logic                                                    evt_live;
+  logic                                                    pb_due_valid;
+  algo_vec_t                                               pb_due;
+  logic                                                    playing;
 
   // read cycle of every slot while running
-  logic                                                   slot_start;
+  logic                                                    slot_start;
 
   assign slot_start = enable && running && (phase == '0);
 
@@ -515,6 +513,20 @@ module nb_core
       .spy_tready_i
   );
 
+  // port rules
+  // The ports are quiet from the first rising edge in reset. The flops behind a synchronizer
+  // that powers up low see no reset edge before that clock, so the check starts one edge later.
+  `NB_ASSERT(quiet_in_reset,
+             !rst_ni && $past(!rst_ni)
+             |-> lnk_tready_o == '0 && !apb_pready_o && !dec_o.valid && !spy_tvalid_o && !irq_o,
+             clk_i, 1'b1)
+  `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_o.valid, spy_tvalid_o,
+                                         irq_o})
+  `NB_ASSERT(decision_known, dec_o.valid |-> !$isunknown({dec_o.word, dec_o.accept, dec_o.error,
+                                                          dec_o.playback, dec_o.crossing,
+                                                          dec_o.epoch}))
+  `NB_ASSERT(score_known, dec_o.valid && !dec_o.error |-> !$isunknown(dec_o.score))
+
   // fixed latency and order from the read to the decision
 `ifndef SYNTHESIS
   localparam int unsigned Flight = Latency - LatLnk;
@@ -552,16 +564,17 @@ module nb_core
     end
   end
 
-  `NB_ASSERT(DecisionAtFixedLatency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
-  `NB_ASSERT(DecisionInOrder, early.valid |-> early.crossing == flight_crossing_q[Flight-1], clk_i,
+  `NB_ASSERT(decision_at_fixed_latency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
+  `NB_ASSERT(decision_in_order, early.valid |-> early.crossing == flight_crossing_q[Flight-1],
+             clk_i, rst_n)
+  `NB_ASSERT(decision_epoch_bound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
              rst_n)
-  `NB_ASSERT(DecisionEpochBound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
-             rst_n)
-  `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
+  `NB_ASSERT(decision_bank_is_epoch_bit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
              clk_i, rst_n)
   // the model bus never writes a bank that an event in flight is evaluated by
-  `NB_ASSERT(NoWriteIntoFlightBank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i, rst_n)
-  `NB_ASSERT(NoWriteIntoActiveBank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
+  `NB_ASSERT(no_write_into_flight_bank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i,
+             rst_n)
+  `NB_ASSERT(no_write_into_active_bank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
 `endif
 
 endmodule

@@ -3,10 +3,8 @@
 module nb_lnk
   import nb_pkg::*;
 #(
-    parameter int unsigned NumLinks = ObjLinks,
-    parameter int unsigned LinkWidth = ObjLinkWidth,
-    parameter int unsigned SlotsBehind = 2,
-    localparam int unsigned SlotTable = SlotsBehind + 1 + AlignDepth
+    parameter int unsigned NumLinks  = ObjLinks,
+    parameter int unsigned LinkWidth = ObjLinkWidth
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -52,7 +50,6 @@ module nb_lnk
     output logic                                                 event_error_o
 );
 
-  localparam int unsigned CurrentSlot = SlotsBehind;
   localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth;
   localparam logic [LinkCountWidth:0] CountMax = {1'b0, {LinkCountWidth{1'b1}}};
 
@@ -166,8 +163,7 @@ module nb_lnk
 
     // records that end before the run-start resync has set the phase are discarded
     nb_lnk_align #(
-        .LinkWidth  (LinkWidth),
-        .SlotsBehind(SlotsBehind)
+        .LinkWidth(LinkWidth)
     ) u_align (
         .clk_i,
         .rst_ni,
@@ -301,15 +297,11 @@ module nb_lnk
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_status
     always_comb begin
-      status_o[l]              = '0;
-      status_o[l].lead         = lead[l];
-      status_o[l].locked       = locked[l];
-      status_o[l].beat3_phase  = beat3_phase[l];
-      status_o[l].resync       = sticky_q[l][FlagResync];
-      status_o[l].late         = sticky_q[l][FlagLate];
-      status_o[l].misaligned   = sticky_q[l][FlagMisaligned];
-      status_o[l].missing_beat = sticky_q[l][FlagMissing];
-      status_o[l].framing      = sticky_q[l][FlagFraming];
+      status_o[l]             = '0;
+      status_o[l].lead        = lead[l];
+      status_o[l].locked      = locked[l];
+      status_o[l].beat3_phase = beat3_phase[l];
+      status_o[l].sticky      = sticky_q[l];
     end
     assign err_count_o[l] = count_q[l];
   end
