@@ -189,31 +189,45 @@ The cut stage compares the scores with the cuts of the event's bank. The
 cuts are held in two banks of flops written from rows 257 to 260, one
 64-bit slot per algorithm, and a bank is selected by the bank in the tag
 of the scores. The prescale, mask, veto and default substitution follow
-in the same stage, and the record is registered as the early decision,
-which the spy and the monitor take before the output delay.
+in the same stage, with the register values of that cycle, and the record
+is registered as the early decision, which the spy and the monitor take
+before the output delay.
 
 The output delay line is two ``fakeregfile_64x64`` macros behind
 ``nb_ram_2p``, side by side, 64 entries of 128 bits. An entry holds the
 whole decision record, valid bit included, and one entry is written every
-cycle. The macro registers its read address at the clock edge and gives
-the data after it, so the entry due in the next cycle is addressed one
-cycle ahead, ``OUT_DELAY - 1`` entries behind the write pointer. The
-output register then takes one of three sources:
+cycle. Every macro pin is driven from a register in ``nb_dec_delay``, so
+no input port of ``nb_dec`` reaches a macro pin. A record is written in the
+cycle after it is formed, from a write register placed beside the macros.
+The read enable and read address are registered too, and the macro
+registers the address again, so the entry due in two cycles is addressed
+now, ``OUT_DELAY - 2`` entries behind the write pointer. The output
+register then takes one of four sources:
 
 =============  ===========================================================
 ``OUT_DELAY``  Source
 =============  ===========================================================
 0              the record of the current cycle, before the early register
-1              the early register, because the entry due is the one being
-               written and the macro cannot return it
-2 to 63        the macro read data
+1              the early register
+2              a second register behind the write register, because the
+               entry due would be written in the cycle of its read, which
+               the macro cannot return
+3 to 63        the macro read data
 =============  ===========================================================
+
+The write and address registers add no latency, because the read trails
+the write pointer by two entries fewer than the distance. A new ``OUT_DELAY`` applies to
+every record that enters the line in or after the cycle in which it
+changes, provided the last record before the change entered at least 64
+cycles earlier. This is the unit's form of the rule in the interface
+specification that ``OUT_DELAY`` is written only with no decision left in
+the line.
 
 The macros have no reset and keep their contents through one. A flag
 and the write pointer tell whether the entry being read has been written
 since the reset, and an entry that has not counts as empty, so no
 decision made before a reset leaves after it. The macros are read only at
-distances of 2 and more, and the read data counts only in the cycle after
+distances of 3 and more, and the read data counts only in the cycle after
 a read.
 
 Model store

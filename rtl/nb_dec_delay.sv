@@ -43,22 +43,53 @@ module nb_dec_delay
     end
   end
 
-  // read address one cycle ahead
-  // The macro registers the read address, so the entry due in the next cycle is addressed
-  // now. At distance 1 that entry is the one being written, which the macro cannot return,
-  // so that distance takes the held record and the macro is not read.
-  logic   read_enable;
-  index_t read_index;
-  logic   read_q;
-
-  assign read_enable = (distance_i > index_t'(1));
-  assign read_index  = write_index_q - distance_i + 1'b1;
+  // write register beside the macros
+  // Records are written one cycle after they arrive, from flops placed beside the macros, so
+  // no input port of the unit reaches a macro pin. The entry written in a cycle holds the
+  // record of the cycle before. The second stage serves distance 2.
+  logic             write_valid_q;
+  logic [Width-1:0] write_data_q;
+  logic             older_valid_q;
+  logic [Width-1:0] older_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q <= 1'b0;
+      write_valid_q <= 1'b0;
+      older_valid_q <= 1'b0;
     end else begin
-      read_q <= read_enable;
+      write_valid_q <= valid_i;
+      older_valid_q <= write_valid_q;
+    end
+  end
+
+  // record fields, no reset
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      write_data_q <= data_i;
+    end
+    if (write_valid_q) begin
+      older_data_q <= write_data_q;
+    end
+  end
+
+  // read address two cycles ahead
+  // The address is registered here and again in the macro, so the entry due in two cycles is
+  // addressed now. A read returns the entry due in the next cycle, written distance - 1 cycles
+  // before that, so at distance 2 it would be written in the cycle of its read and the macros
+  // are read only at 3 and more.
+  logic   read_enable_q;
+  index_t read_index_q;
+  logic   read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_enable_q <= 1'b0;
+      read_index_q  <= '0;
+      read_q        <= 1'b0;
+    end else begin
+      read_enable_q <= (distance_i > index_t'(2));
+      read_index_q  <= write_index_q - distance_i + index_t'(3);
+      read_q        <= read_enable_q;
     end
   end
 
@@ -73,7 +104,7 @@ module nb_dec_delay
   logic [LineWidth-1:0] write_line;
   logic [LineWidth-1:0] read_line;
 
-  assign write_line = LineWidth'({valid_i, data_i});
+  assign write_line = LineWidth'({write_valid_q, write_data_q});
 
   for (genvar m = 0; m < NumRams; m++) begin : g_ram
     nb_ram_2p #(
@@ -84,8 +115,8 @@ module nb_dec_delay
         .we_i   (1'b1),
         .waddr_i(write_index_q),
         .wdata_i(write_line[RamWidth*m+:RamWidth]),
-        .re_i   (read_enable),
-        .raddr_i(read_index),
+        .re_i   (read_enable_q),
+        .raddr_i(read_index_q),
         .rdata_o(read_line[RamWidth*m+:RamWidth])
     );
   end
@@ -98,7 +129,7 @@ module nb_dec_delay
     assign unused_spare = ^read_line[LineWidth-1:Width+1];
   end
 
-  // distance 0 bypasses the line, distance 1 takes the held record
+  // distance 0 bypasses the line, 1 and 2 take the held records
   always_comb begin
     if (distance_i == '0) begin
       valid_o = valid_i;
@@ -106,6 +137,9 @@ module nb_dec_delay
     end else if (distance_i == index_t'(1)) begin
       valid_o = held_valid_i;
       data_o  = held_data_i;
+    end else if (distance_i == index_t'(2)) begin
+      valid_o = older_valid_q;
+      data_o  = older_data_q;
     end else begin
       valid_o = read_q && filled && read_line[Width];
       data_o  = read_line[Width-1:0];
@@ -116,6 +150,7 @@ module nb_dec_delay
   `NB_ASSERT_KNOWN(distance_known, distance_i)
   `NB_ASSERT(held_valid_follows, held_valid_i == $past(valid_i))
   `NB_ASSERT(held_data_follows, held_valid_i |-> (held_data_i == $past(data_i)))
+  `NB_ASSERT(write_follows_held, write_valid_q == held_valid_i)
   `NB_ASSERT(line_read_known, read_q && filled |-> !$isunknown(read_line[Width]))
   `NB_ASSERT_KNOWN(valid_out_known, valid_o)
   `NB_ASSERT(data_out_known, valid_o |-> !$isunknown(data_o))
