@@ -307,7 +307,7 @@ module tb_dec;
   endfunction
 
   // one event into the dut, expected values from the model
-  task automatic send_event(score_vec_t value, tag_t tag, string name);
+  task automatic send_event(score_vec_t value, tag_t tag, string name, int distance = -1);
     expect_t        entry;
     bit      [31:0] word;
     bit             accept;
@@ -337,7 +337,7 @@ module tb_dec;
     entry.name = name;
     entry.due_cycle = cycle + Latency;
     early_queue.push_back(entry);
-    entry.due_cycle = cycle + Latency + out_delay;
+    entry.due_cycle = cycle + Latency + ((distance < 0) ? int'(out_delay) : distance);
     dec_queue.push_back(entry);
     for (int a = 0; a < NumAlgos; a++) begin
       if (word[a] && !errored && (first_pass[a] < 0)) first_pass[a] = events;
@@ -656,6 +656,72 @@ module tb_dec;
     end
   endtask
 
+  // A new OUT_DELAY in the cycle in which a record enters the line, 64 cycles after the last
+  // record at the old one, so none is left in the line. Every record from the change on takes
+  // the new distance, and none of the old ones leaves again.
+  task automatic run_delay_change();
+    int distances[] = '{3, 2, 63, 0, 63, 1, 3, 62, 2, 0, 4, 63, 3, 1, 62, 0, 2, 63};
+    setup(40);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 2));
+    for (int step = 0; step < distances.size() + 12; step++) begin
+      int distance;
+      distance = (step < distances.size()) ? distances[step] : $urandom_range(0, OutDelayDepth - 1);
+      write_masks($urandom() & $urandom(), $urandom() & $urandom() & $urandom(), $urandom(),
+                  1'($urandom()));
+      for (int n = 0; n < 70; n++) begin
+        send_event(random_scores(), random_tag(
+                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                   $sformatf("delay %0d event %0d", out_delay, n));
+      end
+      // the last record entered the line in this cycle, the next one enters 64 cycles later
+      idle(OutDelayDepth - 1);
+      send_event(random_scores(), random_tag(0, 0, bank_t'($urandom())), $sformatf(
+                 "first at delay %0d", distance), distance);
+      out_delay = OutDelayWidth'(distance);
+      for (int n = 0; n < 5; n++) begin
+        send_event(random_scores(), random_tag(0, $urandom_range(0, 3) == 0, bank_t'($urandom())),
+                   $sformatf("delay %0d event %0d after the change", distance, n));
+      end
+      idle(1);
+    end
+    idle(OutDelayDepth + 4);
+  endtask
+
+  // Mask, veto and the default decision change in every cycle while events come back to back.
+  // Each event is decided with the values at the ports in its compare stage, the cycle after
+  // its scores.
+  task automatic run_register_change();
+    algo_vec_t mask_next;
+    algo_vec_t veto_next;
+    algo_vec_t default_next;
+    bit        accept_next;
+    setup(50);
+    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
+    for (int n = 0; n < 3000; n++) begin
+      mask_next = ($urandom_range(0, 3) == 0) ? '0 : $urandom();
+      veto_next = ($urandom_range(0, 3) == 0) ? '0 : ($urandom() & $urandom());
+      default_next = $urandom();
+      accept_next = 1'($urandom());
+      nbm_reg_write(AddrMask, int'(mask_next));
+      nbm_reg_write(AddrVeto, int'(veto_next));
+      nbm_reg_write(AddrDefaultWord, int'(default_next));
+      nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_next}));
+      if ($urandom_range(0, 7) == 0) begin
+        idle(1);
+      end else begin
+        send_event(random_scores(), random_tag(
+                   $urandom_range(0, 5) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                   $sformatf("event %0d", events));
+      end
+      mask = mask_next;
+      veto = veto_next;
+      default_word = default_next;
+      default_accept = accept_next;
+    end
+    idle(Latency + 1);
+    compare_counters();
+  endtask
+
   task automatic run_random();
     out_delay = OutDelayWidth'($urandom_range(0, OutDelayDepth - 1));
     @(negedge clk);
@@ -725,6 +791,8 @@ module tb_dec;
       "banks": run_banks();
       "bank_write": run_bank_write();
       "delay_sweep": run_delay_sweep();
+      "delay_change": run_delay_change();
+      "register_change": run_register_change();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     idle(OutDelayDepth + 4);

@@ -13,3 +13,5 @@ UNIT_TESTS += unit/dec:prescale_max
 UNIT_TESTS += unit/dec:banks
 UNIT_TESTS += unit/dec:bank_write
 UNIT_TESTS += unit/dec:delay_sweep
+UNIT_TESTS += unit/dec:delay_change
+UNIT_TESTS += unit/dec:register_change
