@@ -106,7 +106,7 @@ module nb_dec_delay_fv
   logic [OutDelayWidth-1:0] watch_index;
   logic [             63:0] watch_entry;
 
-  assign watch_index = u_delay.write_index_q - age_q[OutDelayWidth-1:0];
+  assign watch_index = u_delay.write_index_q - age_q[OutDelayWidth-1:0] + 1'b1;
 `ifdef FV_RAM_MACRO
   assign watch_entry = u_delay.g_ram[0].u_ram.u_macro.mem_q[watch_index];
 `else
@@ -139,15 +139,42 @@ module nb_dec_delay_fv
       end else begin
         helper_wrapped : assert (u_delay.wrapped_q);
       end
-      if (fresh_q != '0) begin
-        helper_read : assert (u_delay.read_q == (distance_i > OutDelayWidth'(1)));
+      if (fresh_q == '0) begin
+        helper_first :
+        assert (!u_delay.write_valid_q && !u_delay.older_valid_q
+                               && !u_delay.read_enable_q && !u_delay.read_q);
+      end else begin
+        helper_write : assert (u_delay.write_valid_q == held_valid_q);
+        helper_read_enable : assert (u_delay.read_enable_q == (distance_i > OutDelayWidth'(2)));
+        helper_read_index :
+        assert (u_delay.read_index_q == u_delay.write_index_q - distance_i + OutDelayWidth'(2));
+      end
+      if (fresh_q == AgeWidth'(1)) begin
+        helper_second : assert (!u_delay.older_valid_q && !u_delay.read_q);
+      end else if (fresh_q > AgeWidth'(1)) begin
+        helper_read : assert (u_delay.read_q == (distance_i > OutDelayWidth'(2)));
       end
       if (armed_q && (age_q <= AgeWidth'(distance_i) + 1'b1)) begin
         helper_age : assert (fresh_q >= age_q);
       end
-      if (armed_q && (age_q <= AgeWidth'(distance_i)) && (distance_i > OutDelayWidth'(1))) begin
+      if (armed_q && (age_q == AgeWidth'(1)) && (distance_i > OutDelayWidth'(1))) begin
+        helper_write_valid : assert (u_delay.write_valid_q == watch_valid_q);
+        if (watch_valid_q) begin
+          helper_write_data : assert (u_delay.write_data_q == watch_data_q);
+        end
+      end
+      if (armed_q && (age_q == AgeWidth'(2)) && (distance_i == OutDelayWidth'(2))) begin
+        helper_older_valid : assert (u_delay.older_valid_q == watch_valid_q);
+        if (watch_valid_q) begin
+          helper_older_data : assert (u_delay.older_data_q == watch_data_q);
+        end
+      end
+      if (armed_q && (age_q >= AgeWidth'(2)) && (age_q <= AgeWidth'(distance_i))
+          && (distance_i > OutDelayWidth'(2))) begin
         helper_entry_valid : assert (watch_entry[Width] == watch_valid_q);
-        helper_entry_data : assert (watch_entry[Width-1:0] == watch_data_q);
+        if (watch_valid_q) begin
+          helper_entry_data : assert (watch_entry[Width-1:0] == watch_data_q);
+        end
       end
     end
   end
