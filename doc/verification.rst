@@ -60,7 +60,10 @@ Bench                  What it checks
                        aborts and retries, a window closing on the last row, back-to-back
                        commits and the epoch hold, a disable, a restart and a reset in
                        mid-copy, refusals, 261 rows in order within 300 cycles, epoch
-                       and bank wrap, at 128 and 4 trees
+                       and bank wrap, shadow reads at the tightest APB spacing and of
+                       a word just written, a shadow write in and just before the
+                       commit request, reads in the first cycle after a copy, at 128
+                       and 4 trees
 ``unit/csr``,          every register's reset value and access type in both builds,
 ``unit/csr_twr``       causes and the interrupt, refusals, RESYNC_DELAY 16, 17 and 255,
                        the object feature registers unmapped in the tower build,
@@ -91,12 +94,15 @@ Bench                  What it checks
                        errored and replayed events, events of both banks back to
                        back, cut writes into the inactive bank under traffic, output
                        delay 0, 1, 37 and 63, every delay from 0 to 63 with
-                       decisions every cycle and a reset with records in the line
+                       decisions every cycle, OUT_DELAY changed in the cycle a record
+                       enters, mask, veto and default changed every cycle under
+                       traffic, and a reset with records in the line
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
                        saturation, registers
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset, the
-                       committed bit, including an ``ARM`` in the completion cycle
+                       committed bit, including an ``ARM`` in the completion cycle,
+                       ``READ`` and ``PLAY`` in the first stopped cycle
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
@@ -414,7 +420,7 @@ Row   Unit   Kind      File                    Outcome
 1     ttc    control   ``nb_ttc.sv``           killed by ``unit/lnk:all_faulty``
 2     lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
 3     csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
-4     mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
+4     mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:shadow_readback``
 5     sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
 6     feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
 8     acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
