@@ -21,6 +21,7 @@ enum {
 };
 
 #define STATUS_WRITTEN_FLAGS (NBA_STATUS_MISALIGNED | NBA_STATUS_LATE)
+#define STATUS_BITS 5
 
 typedef struct {
   int open;
@@ -59,6 +60,7 @@ typedef struct {
   entry_t entry[ENTRIES];
 
   int sticky;
+  long long set_cycle[STATUS_BITS];
   int errors;
   int beat3_phase;
 } link_t;
@@ -213,7 +215,10 @@ static void set_status(int l, int flags, int counted, long long cycle) {
   link_t *link = &nba.link[l];
   int fresh = flags & ~link->sticky;
   int slot;
+  int b;
   link->sticky |= flags;
+  for (b = 0; b < STATUS_BITS; b++)
+    if ((flags >> b) & 1) link->set_cycle[b] = cycle;
   if (counted && link->errors < COUNT_MAX) link->errors++;
   else counted = 0;
   if (!fresh && !counted) return;
@@ -514,8 +519,13 @@ void nba_link_status(int link, int *sticky, int *locked, int *lead, int *beat3_p
   *errors = state->errors;
 }
 
+/* A clear of cycle w comes before the step of cycle w, so a bit whose set cycle is after the
+   last step is set in the cycle of the clear, and it stays set. */
 void nba_status_clear(int link, int bits) {
+  int b;
   if (link < 0 || link >= MAX_LINKS) return;
+  for (b = 0; b < STATUS_BITS; b++)
+    if (nba.link[link].set_cycle[b] > nba.cycle) bits &= ~(1 << b);
   nba.link[link].sticky &= ~bits;
 }
 

@@ -326,6 +326,12 @@ static void test_saturation(void) {
   }
   nba_link_status(0, &sticky, &locked, &lead, &phase, &errors);
   check_int("saturated", errors, 65535);
+
+  /* the last record sets its flags in the cycle after its beat, the cycle of this clear */
+  nba_status_clear(0, 0x1F);
+  nba_link_status(0, &sticky, &locked, &lead, &phase, &errors);
+  check_int("status set in the cycle of its clear", sticky != 0, 1);
+  nba_step(c, 1, 0);
   nba_status_clear(0, 0x1F);
   nba_link_status(0, &sticky, &locked, &lead, &phase, &errors);
   check_int("status cleared", sticky, 0);

@@ -1,4 +1,5 @@
 typedef class nb_link_tests;
+typedef class nb_edge_tests;
 
 class nb_tests;
   nb_env           env;
@@ -54,7 +55,9 @@ class nb_tests;
     if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "directed_xinit", "uc2", "uc4",
                                                  "uc3_tower", "commit_resync", "commit_resync_xinit",
                                                  "unmapped", "commit_meet", "spy_phase3",
-                                                 "disable_read"})) begin
+                                                 "disable_read", "run_start_edge",
+                                                 "status_clear_meet", "beat3_phase",
+                                                 "commit_edges"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -66,6 +69,10 @@ class nb_tests;
       "uc3_random", "uc3_tower", "spy_start", "mon_stop": begin
         nb_link_tests link = new(env);
         link.run_link(name);
+      end
+      "run_start_edge", "status_clear_meet", "beat3_phase", "commit_edges": begin
+        nb_edge_tests edges = new(env);
+        edges.run_edge(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();

@@ -21,3 +21,7 @@ TOP_TESTS += top:directed_xinit:+verilator+rand+reset+2,+verilator+seed+3
 TOP_TESTS += top:commit_traffic_xinit:+verilator+rand+reset+2,+verilator+seed+8
 TOP_TESTS += top:spy_phase3
 TOP_TESTS += top:disable_read
+TOP_TESTS += top:run_start_edge
+TOP_TESTS += top:status_clear_meet
+TOP_TESTS += top:beat3_phase
+TOP_TESTS += top:commit_edges
