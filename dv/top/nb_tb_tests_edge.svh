@@ -71,20 +71,22 @@ class nb_edge_tests extends nb_tests;
   endtask
 
   // Records that end 1 cycle before, at, and 1 cycle after the run-start resync t, closed by
-  // their beat 3 or early by the beat 0 of the next record. Every link has lead 3 and
-  // RESYNC_DELAY is 18 + offset, so the beat 0 of slot 0 arrives right after the record ends.
+  // their beat 3 or early by the beat 0 of the next record, with t from the pin and from a
+  // CTRL.RESYNC write. Every link has lead 3 and RESYNC_DELAY is 18 + offset, so the beat 0 of
+  // slot 0 arrives right after the record ends.
   task run_start_edge();
     int offsets[3] = '{-1, 0, 1};
     setup_committed(0);
-    foreach (offsets[i]) begin
-      edge_case(0, offsets[i]);
-      edge_case(1, offsets[i]);
-    end
+    for (int by_register = 0; by_register < 2; by_register++)
+      foreach (offsets[i]) begin
+        edge_case(0, offsets[i], by_register);
+        edge_case(1, offsets[i], by_register);
+      end
     print_summary();
     check_latency();
   endtask
 
-  task edge_case(bit early, int offset);
+  task edge_case(bit early, int offset, bit by_register);
     int            delay;
     longint        t;
     longint        end_cycle;
@@ -95,10 +97,11 @@ class nb_edge_tests extends nb_tests;
     bit     [31:0] value;
     string         what;
     what = $sformatf(
-        "%s record ending at t%s%0d",
+        "%s record ending at t%s%0d, resync by %s",
         early ? "early-closed" : "beat-3",
         offset < 0 ? "" : "+",
-        offset
+        offset,
+        by_register ? "CTRL.RESYNC" : "the pin"
     );
     delay = 18 + offset;
     env.write(RegResyncDelay, delay);
@@ -119,7 +122,7 @@ class nb_edge_tests extends nb_tests;
 
     env.write(RegCtrl, CtrlEnable);
     env.wait_cycles(4);
-    t = env.cycle + 12;
+    t = env.cycle + 16;
     end_cycle = t + offset;
     for (int l = 0; l < TbLinks; l++) begin
       // crossing 100 is far from every slot near the run start
@@ -128,7 +131,10 @@ class nb_edge_tests extends nb_tests;
       // slot 0, sent with lead 3, starts in the cycle after the record ends
       record_ending(l, end_cycle + 4, 0);
     end
-    env.resync.pulses.push_back(t);
+    if (by_register) begin
+      nb_apb_txn txn;
+      more.access_at(1, RegCtrl, CtrlEnable | CtrlResync, t, txn);
+    end else env.resync.pulses.push_back(t);
     while (!env.run_known) env.wait_cycles(1);
     env.check(env.base == t + delay, $sformatf(
               "%s: run start at cycle %0d, t %0d", what, env.base, t));
