@@ -348,7 +348,8 @@ Test                                  What it checks                            
                                       orbit start with the counters at zero
 ``top:run_start_edge``                records closed by their beat 3, and records closed early    T3
                                       by a beat 0, ending one cycle before, in and one cycle
-                                      after the cycle t of the run-start resync on every link.
+                                      after the cycle t of the run-start resync on every link,
+                                      with t from the pin and from a ``CTRL.RESYNC`` write.
                                       Those ending in t or before leave no status, count or
                                       cause, and the one ending after t is flagged resync and
                                       misaligned and counted once. Slot 0 follows with lead 3 in

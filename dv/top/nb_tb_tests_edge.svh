@@ -76,6 +76,8 @@ class nb_edge_tests extends nb_tests;
   // slot 0 arrives right after the record ends.
   task run_start_edge();
     int offsets[3] = '{-1, 0, 1};
+    // each of the 12 cases reports at most 5 errors
+    if (env.max_errors < 60) env.max_errors = 60;
     setup_committed(0);
     for (int by_register = 0; by_register < 2; by_register++)
       foreach (offsets[i]) begin
@@ -96,6 +98,9 @@ class nb_edge_tests extends nb_tests;
     bit     [ 4:0] flags;
     bit     [31:0] value;
     string         what;
+    string         status_bad;
+    string         errors_bad;
+    string         model_bad;
     what = $sformatf(
         "%s record ending at t%s%0d, resync by %s",
         early ? "early-closed" : "beat-3",
@@ -144,13 +149,30 @@ class nb_edge_tests extends nb_tests;
     // flagged resync and matches no slot
     flags = 0;
     if (offset > 0) flags = 5'h14 | (early ? 5'h02 : 5'h00);
+    // one check per register and case across the links, so that every case is reported
+    status_bad = "";
+    errors_bad = "";
+    model_bad  = "";
     for (int l = 0; l < TbLinks; l++) begin
-      env.read_check(RegLinkStatus + 12'(4 * l), 32'(flags) | 32'h0000_3400, 32'h0000_341F,
-                     $sformatf("%s: LINK_STATUS %0d flags, lock and lead", what, l));
-      env.read_check(RegLinkErrors + 12'(4 * l), errors_before[l] + (offset > 0 ? 1 : 0),
-                     32'hFFFF_FFFF, $sformatf("%s: LINK_ERRORS %0d", what, l));
+      env.read(RegLinkStatus + 12'(4 * l), value);
+      if ((value & 32'h341F) != (32'(flags) | 32'h3400))
+        status_bad = {status_bad, $sformatf(" link %0d 0x%04h", l, value)};
+      if ((value & 32'h371F) != (env.link_status(l) & 32'h371F))
+        model_bad = {
+          model_bad, $sformatf(" link %0d 0x%04h model 0x%04h", l, value, env.link_status(l))
+        };
+      env.read(RegLinkErrors + 12'(4 * l), value);
+      if (value != 32'(errors_before[l] + (offset > 0 ? 1 : 0)))
+        errors_bad = {
+          errors_bad, $sformatf(" link %0d up by %0d", l, int'(value) - errors_before[l])
+        };
     end
-    link_registers_check(what, 0);
+    env.check(status_bad == "", $sformatf(
+              "%s: LINK_STATUS, expected flags 0x%02h locked at lead 3:%s", what, flags, status_bad
+              ));
+    env.check(model_bad == "", $sformatf("%s: LINK_STATUS against the model:%s", what, model_bad));
+    env.check(errors_bad == "", $sformatf(
+              "%s: LINK_ERRORS, expected up by %0d:%s", what, offset > 0 ? 1 : 0, errors_bad));
     env.read(RegIntCause, value);
     env.check(value[IrqLinkError] == (offset > 0), $sformatf(
               "%s: INT_CAUSE.LINK_ERROR %0d", what, value[IrqLinkError]));
