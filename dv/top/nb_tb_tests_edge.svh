@@ -199,7 +199,7 @@ class nb_edge_tests extends nb_tests;
                 env.board.kept[0].error,
                 env.board.kept[0].crossing
                 ));
-    $display("%s: status 0x%02h as planned", what, flags);
+    $display("%s: planned flags 0x%02h", what, flags);
   endtask
 
   // A LINK_STATUS clear completing 1 cycle before, in and 1 cycle after the cycle in which a
