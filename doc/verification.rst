@@ -297,7 +297,7 @@ Test                         What it checks                                     
                              ``EVENT_COUNT``, no later slot is read, and a new run
                              after a run-start resync decides every event sent
 ``top_twr:disable_read``     the same in the tower build                                9
-``top:commit_edges``         a copy that starts with exactly its own length left in     T1
+``top:commit_edges``         a copy that starts with exactly its own length left in     18
                              the window writes its last row in the last window cycle
                              and completes with no abort, and a request one cycle
                              later aborts at the close and stays pending. A
@@ -307,7 +307,7 @@ Test                         What it checks                                     
                              row lets it complete. ``COMMIT_DONE`` is cleared one
                              cycle before, in and one cycle after the cycle in which
                              it is set
-``top_twr:commit_edges``     the same in the tower build                                T2
+``top_twr:commit_edges``     the same in the tower build                                14
 ===========================  =========================================================  =====
 
 Link tests
@@ -346,7 +346,7 @@ Test                                  What it checks                            
                                       snapshot, then no snapshot, cause or ``MON_SEQ`` change,
                                       also across a restart; a new length starts at the next
                                       orbit start with the counters at zero
-``top:run_start_edge``                records closed by their beat 3, and records closed early    T3
+``top:run_start_edge``                records closed by their beat 3, and records closed early    10
                                       by a beat 0, ending one cycle before, in and one cycle
                                       after the cycle t of the run-start resync on every link,
                                       with t from the pin and from a ``CTRL.RESYNC`` write.
@@ -354,19 +354,20 @@ Test                                  What it checks                            
                                       cause, and the one ending after t is flagged resync and
                                       misaligned and counted once. Slot 0 follows with lead 3 in
                                       the next cycle, and every event from it decides clean
-``top_twr:run_start_edge``            the same in the tower build                                 T4
-``top:status_clear_meet``             a ``LINK_STATUS`` clear completing one cycle before, in     T5
+``top_twr:run_start_edge``            the same in the tower build                                 9
+``top:status_clear_meet``             a ``LINK_STATUS`` clear completing one cycle before, in     9
                                       and one cycle after the cycle in which a record sets the
                                       framing, missing-beat, misaligned or late flag (the cycle
-                                      after its last beat): the flag is set after the clear
-                                      unless the clear comes later, the record is counted once
-                                      and ``LINK_ERROR`` is raised
-``top_twr:status_clear_meet``         the same in the tower build                                 T6
-``top:beat3_phase``                   ``LINK_STATUS`` after reset, the beat-3 phase of a link     T7
+                                      after its last beat). The flag reads set afterwards unless
+                                      the clear completed after that cycle, the record is
+                                      counted once and ``LINK_ERROR`` is raised
+``top_twr:status_clear_meet``         the same in the tower build                                 7
+``top:beat3_phase``                   ``LINK_STATUS`` after reset and a beat 3 sent while         1
+                                      disabled before any run start, the beat-3 phase of a link
                                       outside ``LINK_EN`` after a beat 3 in each slot phase of a
                                       run, with no status or count for that link, and phase 2
                                       with lock and lead on the links in traffic
-``top_twr:beat3_phase``               the same in the tower build, with ``LINK_EN`` at 0          T8
+``top_twr:beat3_phase``               the same in the tower build, with ``LINK_EN`` at 0          0.5
 ====================================  ==========================================================  =====
 
 Planted test bugs

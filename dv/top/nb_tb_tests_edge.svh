@@ -288,6 +288,7 @@ class nb_edge_tests extends nb_tests;
     bit     [ 3:0] enables;
     longint        t;
     bit     [31:0] value;
+    // the reset sequence sends a record across the end of reset, its beat 3 while disabled
     reset_block(1);
     for (int l = 0; l < TbLinks; l++)
       env.read_check(RegLinkStatus + 12'(4 * l), 0, 32'hFFFF_FFFF, $sformatf(
