@@ -297,7 +297,10 @@ inside the spy, and a 1-bit line marks which decisions belong to
 captured events. Each macro has one port. Payloads and decision words are
 written from a register beside the macros, one cycle after they arrive at
 the spy, so no input port reaches a macro pin. The payload register (1,024
-bits) is clocked through a clock gate only in capture cycles. Writes and
+bits) is clocked through a clock gate whose enable is the registered read
+strobe of the capture. It opens in every read cycle while capturing, also
+for a slot that brings no event, so that the enable comes from a flop and
+not from the event's valid and playback bits, which arrive a cycle later. Writes and
 reads never meet on a macro, because readout and playback start only
 after capture has stopped, which is two cycles after the last decision
 arrives and one cycle after it is written.
@@ -312,6 +315,19 @@ samples ``running_i`` a cycle early, which is harmless because a run
 starts in the read cycle of its first slot. The stored due vector is
 handed to ``nb_dec`` through a small FIFO when the replayed event's
 scores arrive.
+
+Readout and playback keep, beside the ring index, an offset from the
+oldest entry and the offset of the newest entry, latched when the command
+is accepted. When the offset reaches the newest entry, the next index is
+the oldest entry, so a range wraps at the entries captured with an
+equality compare and no modulo. The register checks keep ``SPY_START``
+below the entries captured and ``SPY_LEN`` at or below them, which the
+single wrap needs. A playback ends when its last entry is handed over, on
+an accepted ``STOP``, or when ``running_i`` falls. In each case the
+playing flag clears in the next cycle and the done pulse is raised, and
+the read strobe, decided from the next value of the flag, reads no
+further entry. Due vectors of entries already handed over leave the FIFO
+as usual.
 
 The committed bit is set by the completion pulse of the commit engine and
 cleared by an accepted ``ARM``. When both fall in one cycle the bit is

@@ -693,7 +693,8 @@ Bit   Cause            Set when
 5     MON_SNAPSHOT     a monitor window ended and its snapshot is ready
 6     SPY_STOPPED      capture stopped and every captured decision is
                        written
-7     SPY_DONE         a readout or a playback finished
+7     SPY_DONE         a readout finished, or a playback finished or
+                       was ended early
 ====  ===============  ===============================================
 
 A cause that is set in the same cycle as its W1C clear stays set.
@@ -777,10 +778,49 @@ software whether that holds: it is set by every completed commit and
 cleared by ``ARM``. The epoch alone cannot tell, because it wraps after
 256 commits.
 
-``READ`` or ``PLAY`` when not stopped, or while a readout or playback
-runs, and ``ARM`` while a readout or playback runs, are refused with
-``pslverr``. A range that runs past the entries captured wraps around the
-ring.
+A playback ends early on ``SPY_CTRL.STOP`` or when the run stops
+(``CTRL.ENABLE`` cleared). Entries not yet handed to the link receivers
+are dropped, ``SPY_STATUS.playing`` clears and ``SPY_DONE`` is raised as
+for a complete playback. Entries already handed over get their decisions.
+A ``STOP`` acts from the next read, as other commands do, so an entry
+handed over in its access cycle is replayed, and a ``STOP`` completing in
+slot phase 3 drops the entry read for the next slot, which reads a live
+record. After ``CTRL.ENABLE`` is cleared no slot is read, and
+``SPY_STATUS.playing`` reads 0 at the latest in the third cycle after the
+access cycle of the write.
+
+Ranges
+~~~~~~
+
+``SPY_START`` and ``SPY_LEN`` give the range of a readout or playback,
+counted from the oldest entry. The ring holds the entries captured
+(``SPY_STATUS`` bits 25:16), which is all 512 once a capture has wrapped,
+and a range that runs past the newest entry continues at the oldest. With
+30 entries, for example, ``SPY_START`` = 25 and ``SPY_LEN`` = 12 take
+entries 25 to 29 and then 0 to 6. ``READ`` and ``PLAY`` are refused with
+``pslverr`` when ``SPY_LEN`` is 0, when ``SPY_START`` is not below the
+number of entries or when ``SPY_LEN`` is above it, so a range never takes
+an entry twice and an empty ring refuses both. The range is taken when
+the command is accepted, and later writes to ``SPY_START`` and
+``SPY_LEN`` do not change a readout or playback that runs.
+
+Commands and refusals
+~~~~~~~~~~~~~~~~~~~~~
+
+A ``SPY_CTRL`` write carries at most one of ``ARM``, ``STOP``, ``READ``
+and ``PLAY``. A write that sets more than one is refused with ``pslverr``.
+A write with none only sets ``STOP_ON_ERROR``. ``READ`` or ``PLAY`` when
+not stopped, or while a readout or playback runs, ``PLAY`` while the run
+is stopped, ``ARM`` while a readout or playback runs, and ``READ`` or
+``PLAY`` with a range refused as above are refused with ``pslverr``. A
+refused ``SPY_CTRL`` write changes nothing, ``STOP_ON_ERROR`` included.
+``STOP`` is never refused. It ends a capture or a playback and does
+nothing otherwise, so a readout always runs to its last beat.
+
+``SPY_LEN`` resets to 0, so ``READ`` and ``PLAY`` are refused until it is
+written. A ``SPY_LEN`` write whose bits 9:0 are 0 or above 512 is refused
+with ``pslverr`` and changes nothing. The check is made on bits 9:0 alone,
+so a write of 0x401 sets 1. ``SPY_START`` takes bits 8:0 of every write.
 
 Requests that meet
 ------------------
@@ -829,4 +869,14 @@ Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, 
 ``CTRL.ENABLE`` cleared in a read cycle              the event of that read gets its decision
                                                      and counts in ``EVENT_COUNT``, and no
                                                      later slot is read
+``SPY_CTRL.STOP`` during a playback                  the playback ends from the next read,
+                                                     later entries are dropped and
+                                                     ``SPY_DONE`` is raised
+``SPY_CTRL.STOP`` as the last entry is handed over   that entry is replayed and ``SPY_DONE``
+                                                     is raised once
+``CTRL.ENABLE`` cleared during a playback            the playback ends, later entries are
+                                                     dropped and ``SPY_DONE`` is raised
+Commit pending when a playback ends early            the copy starts by the usual window
+                                                     rules, as after a complete playback
+``SPY_CTRL`` write with two or more commands         refused, ``STOP_ON_ERROR`` unchanged
 ==================================================  ======================================

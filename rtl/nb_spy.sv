@@ -63,6 +63,7 @@ module nb_spy
   logic committed;
   spy_count_t count;
   spy_index_t first;
+  logic payload_gate;
   logic payload_we;
   spy_index_t payload_index;
   logic decision_we;
@@ -136,6 +137,7 @@ module nb_spy
       .evt_tag_i,
       .dec_i,
       .due_i,
+      .payload_gate_o  (payload_gate),
       .payload_we_o    (payload_we),
       .payload_index_o (payload_index),
       .decision_we_o   (decision_we),
@@ -156,6 +158,7 @@ module nb_spy
       .first_i         (first),
       .start_i         (start),
       .len_i           (len),
+      .count_i         (count),
       .reading_o       (reading),
       .index_o         (read_index),
       .payload_read_o  (read_payload),
@@ -178,9 +181,11 @@ module nb_spy
       .slot_start_i,
       .window_open_i,
       .play_i          (play_go),
+      .stop_i          (stop_go),
       .first_i         (first),
       .start_i         (start),
       .len_i           (len),
+      .count_i         (count),
       .playing_o       (playing),
       .index_o         (play_index),
       .read_o          (play_read),
@@ -224,9 +229,11 @@ module nb_spy
     end
   end
 
+  // The gate opens in every capture read cycle, a superset of the payload writes, so that its
+  // enable comes from a flop and not from the valid and playback bits of the event.
   nb_clk_gate u_payload_gate (
       .clk_i,
-      .en_i     (payload_we),
+      .en_i     (payload_gate),
       .test_en_i(1'b0),
       .clk_o    (payload_clk)
   );
@@ -306,6 +313,7 @@ module nb_spy
   `NB_ASSERT_ONEHOT0(one_read_chunk, {read_payload, read_decision})
   `NB_ASSERT_ONEHOT0(one_payload_half, payload_we_q)
   `NB_ASSERT_ONEHOT0(one_decision_half, decision_we_q)
+  `NB_ASSERT(gate_covers_write, payload_we |-> payload_gate)
   `NB_ASSERT(payload_write_follows_capture, (payload_we_q != '0) == $past(payload_we))
   `NB_ASSERT(decision_write_follows_capture, (decision_we_q != '0) == $past(decision_we))
   `NB_ASSERT_NEVER(stopped_with_write, stopped && ring_write)

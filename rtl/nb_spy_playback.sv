@@ -13,9 +13,11 @@ module nb_spy_playback
     input  logic            window_open_i,
     // command and range
     input  logic            play_i,
+    input  logic            stop_i,
     input  spy_index_t      first_i,
     input  spy_index_t      start_i,
     input  spy_count_t      len_i,
+    input  spy_count_t      count_i,
     // ring reads
     output logic            playing_o,
     output spy_index_t      index_o,
@@ -46,6 +48,10 @@ module nb_spy_playback
   logic pb_wait_d;
   spy_index_t pb_index_q;
   spy_index_t pb_index_d;
+  spy_count_t pb_offset_q;
+  spy_count_t pb_offset_d;
+  spy_count_t pb_newest_q;
+  spy_count_t pb_newest_d;
   spy_count_t pb_left_q;
   spy_count_t pb_left_d;
   phase_t slot_phase_q;
@@ -60,6 +66,7 @@ module nb_spy_playback
   spy_info_t pb_info;
   // verilator lint_on UNUSEDSIGNAL
   logic play_done;
+  logic play_end;
   logic [PlaybackDueDelay-1:0] due_line_q;
   algo_vec_t [DueSlots-1:0] due_fifo_q;
   logic [DuePtrWidth-1:0] due_wr_ptr_q;
@@ -70,25 +77,39 @@ module nb_spy_playback
   assign present   = pb_data_q && playing_q && slot_start_i && !window_open_i;
   assign play_done = present && (pb_left_q == spy_count_t'(1));
 
+  // a stop command or the end of the run cuts the playback short
+  assign play_end  = playing_q && (play_done || stop_i || !running_i);
+
   always_comb begin
-    playing_d  = playing_q;
-    pb_wait_d  = pb_wait_q;
-    pb_index_d = pb_index_q;
-    pb_left_d  = pb_left_q;
+    playing_d   = playing_q;
+    pb_wait_d   = pb_wait_q;
+    pb_index_d  = pb_index_q;
+    pb_offset_d = pb_offset_q;
+    pb_newest_d = pb_newest_q;
+    pb_left_d   = pb_left_q;
     if (play_i) begin
-      playing_d  = 1'b1;
-      pb_wait_d  = 1'b1;
-      pb_index_d = first_i + start_i;
-      pb_left_d  = len_i;
+      playing_d   = 1'b1;
+      pb_wait_d   = 1'b1;
+      pb_index_d  = first_i + start_i;
+      pb_offset_d = spy_count_t'(start_i);
+      pb_newest_d = count_i - 1'b1;
+      pb_left_d   = len_i;
     end else begin
       if (slot_start_i) begin
         pb_wait_d = 1'b0;
       end
       if (present) begin
-        pb_index_d = pb_index_q + 1'b1;
-        pb_left_d  = pb_left_q - 1'b1;
+        pb_left_d = pb_left_q - 1'b1;
+        // past the newest entry, back to the oldest
+        if (pb_offset_q == pb_newest_q) begin
+          pb_offset_d = '0;
+          pb_index_d  = first_i;
+        end else begin
+          pb_offset_d = pb_offset_q + 1'b1;
+          pb_index_d  = pb_index_q + 1'b1;
+        end
       end
-      if (play_done) begin
+      if (play_end) begin
         playing_d = 1'b0;
       end
     end
@@ -107,6 +128,8 @@ module nb_spy_playback
       playing_q    <= 1'b0;
       pb_wait_q    <= 1'b0;
       pb_index_q   <= '0;
+      pb_offset_q  <= '0;
+      pb_newest_q  <= '0;
       pb_left_q    <= '0;
       slot_phase_q <= '0;
       pb_read_q    <= 1'b0;
@@ -116,6 +139,8 @@ module nb_spy_playback
       playing_q    <= playing_d;
       pb_wait_q    <= pb_wait_d;
       pb_index_q   <= pb_index_d;
+      pb_offset_q  <= pb_offset_d;
+      pb_newest_q  <= pb_newest_d;
       pb_left_q    <= pb_left_d;
       slot_phase_q <= slot_phase_d;
       pb_read_q    <= pb_read_d;
@@ -127,7 +152,7 @@ module nb_spy_playback
   assign playing_o = playing_q;
   assign index_o = pb_index_q;
   assign read_o = pb_read_q;
-  assign done_o = play_done;
+  assign done_o = play_end;
   assign pb_valid_o = present;
 
   // entry to nb_lnk
@@ -178,6 +203,9 @@ module nb_spy_playback
   `NB_ASSERT(due_pop_non_empty, pb_due_valid_o |-> due_count_q != '0)
   `NB_ASSERT(due_count_matches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
   `NB_ASSERT(playing_has_entries, playing_q |-> pb_left_q != '0)
+  `NB_ASSERT(offset_in_range, playing_q |-> pb_offset_q <= pb_newest_q)
+  `NB_ASSERT(play_ends_with_run, playing_q && !running_i |=> !playing_q)
+  `NB_ASSERT(play_ends_on_stop, playing_q && stop_i |=> !playing_q)
   `NB_ASSERT_KNOWN(state_known, {playing_q, pb_wait_q, pb_read_q, pb_data_q, slot_phase_q,
                                  due_line_q})
   `NB_ASSERT(playback_known, pb_valid_o |-> !$isunknown({pb_payload_o, pb_cause_o, pb_link_err_o}))

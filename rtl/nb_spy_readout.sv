@@ -10,6 +10,7 @@ module nb_spy_readout
     input  spy_index_t                     first_i,
     input  spy_index_t                     start_i,
     input  spy_count_t                     len_i,
+    input  spy_count_t                     count_i,
     // ring reads
     output logic                           reading_o,
     output spy_index_t                     index_o,
@@ -32,6 +33,8 @@ module nb_spy_readout
   localparam int unsigned ChunkSlots = 2;
   localparam int unsigned ChunkCountWidth = 2;
   localparam int unsigned BeatIndexWidth = 2;
+  localparam int unsigned EntryBeats = SpyBanks * BeatsPerBank + 2;
+  localparam int unsigned EntryBeatWidth = $clog2(EntryBeats);
 
   // beat 16 of an entry, causes in register order
   typedef struct packed {
@@ -57,6 +60,8 @@ module nb_spy_readout
 
   logic reading_q;
   spy_index_t rd_index_q;
+  spy_count_t rd_offset_q;
+  spy_count_t rd_newest_q;
   logic [ChunkIndexWidth-1:0] rd_chunk_q;
   spy_count_t rd_left_q;
   spy_count_t out_left_q;
@@ -85,6 +90,8 @@ module nb_spy_readout
     if (!rst_ni) begin
       reading_q     <= 1'b0;
       rd_index_q    <= '0;
+      rd_offset_q   <= '0;
+      rd_newest_q   <= '0;
       rd_chunk_q    <= '0;
       rd_left_q     <= '0;
       out_left_q    <= '0;
@@ -93,17 +100,26 @@ module nb_spy_readout
       issue_half_q  <= 1'b0;
     end else begin
       if (read_i) begin
-        reading_q  <= 1'b1;
-        rd_index_q <= first_i + start_i;
-        rd_chunk_q <= '0;
-        rd_left_q  <= len_i;
-        out_left_q <= len_i;
+        reading_q   <= 1'b1;
+        rd_index_q  <= first_i + start_i;
+        rd_offset_q <= spy_count_t'(start_i);
+        rd_newest_q <= count_i - 1'b1;
+        rd_chunk_q  <= '0;
+        rd_left_q   <= len_i;
+        out_left_q  <= len_i;
       end else begin
         if (rd_issue) begin
           if (rd_chunk_q == ChunkIndexWidth'(ChunkInfo)) begin
             rd_chunk_q <= '0;
-            rd_index_q <= rd_index_q + 1'b1;
             rd_left_q  <= rd_left_q - 1'b1;
+            // past the newest entry, back to the oldest
+            if (rd_offset_q == rd_newest_q) begin
+              rd_offset_q <= '0;
+              rd_index_q  <= first_i;
+            end else begin
+              rd_offset_q <= rd_offset_q + 1'b1;
+              rd_index_q  <= rd_index_q + 1'b1;
+            end
           end else begin
             rd_chunk_q <= rd_chunk_q + 1'b1;
           end
@@ -203,6 +219,33 @@ module nb_spy_readout
 
   assign done_o = read_done;
 
+  // stream framing, counted apart from the serializer
+`ifndef SYNTHESIS
+  logic [EntryBeatWidth-1:0] check_beat_q;
+  spy_count_t check_len_q;
+  spy_count_t check_records_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_beat_q    <= '0;
+      check_len_q     <= '0;
+      check_records_q <= '0;
+    end else begin
+      if (transfer && (check_beat_q == EntryBeatWidth'(EntryBeats - 1))) begin
+        check_beat_q <= '0;
+      end else if (transfer) begin
+        check_beat_q <= check_beat_q + 1'b1;
+      end
+      if (read_i) begin
+        check_len_q     <= len_i;
+        check_records_q <= '0;
+      end else if (transfer && spy_tlast_o) begin
+        check_records_q <= check_records_q + 1'b1;
+      end
+    end
+  end
+`endif
+
   // checks
   `NB_ASSERT(stream_hold, spy_tvalid_o && !spy_tready_i |=> spy_tvalid_o)
   `NB_ASSERT(stream_stable, spy_tvalid_o && !spy_tready_i |=> $stable(spy_tdata_o) && $stable
@@ -216,6 +259,11 @@ module nb_spy_readout
   `NB_ASSERT_NEVER(chunk_fifo_underflow, pop && (fifo_count_q == '0))
   `NB_ASSERT(issue_only_reading, rd_issue |-> reading_q && !read_i)
   `NB_ASSERT(entries_left_ordered, reading_q |-> rd_left_q <= out_left_q)
+  `NB_ASSERT(offset_in_range, reading_q |-> rd_offset_q <= rd_newest_q)
+  `NB_ASSERT(tlast_every_entry,
+             transfer |-> spy_tlast_o == (check_beat_q == EntryBeatWidth'(EntryBeats - 1)))
+  `NB_ASSERT(records_within_len, transfer && spy_tlast_o |-> check_records_q < check_len_q)
+  `NB_ASSERT(records_per_read, $fell(reading_q) |-> check_records_q == check_len_q)
   `NB_ASSERT_KNOWN(state_known, {reading_q, issue_q, fifo_count_q, beat_q})
   `NB_COVER(cover_backpressure, spy_tvalid_o && !spy_tready_i)
 

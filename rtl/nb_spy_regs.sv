@@ -61,6 +61,7 @@ module nb_spy_regs
   logic ctrl_refused;
   logic len_refused;
   logic busy;
+  logic range_refused;
   spy_count_t wdata_len;
 
   logic stop_on_error_q;
@@ -84,16 +85,19 @@ module nb_spy_regs
   assign multiple_commands = (command & (command - 1'b1)) != '0;
   assign busy = reading_i || playing_i;
 
+  // a range must lie within the entries captured, and wraps at their number
+  assign range_refused = (len_q == '0) || (spy_count_t'(start_q) >= count_i) || (len_q > count_i);
+
   // a command that cannot act refuses the whole write, STOP_ON_ERROR included
   always_comb begin
     ctrl_refused = multiple_commands;
     if (reg_wdata_i[CtrlArm] && busy) begin
       ctrl_refused = 1'b1;
     end
-    if (reg_wdata_i[CtrlRead] && (!stopped_i || busy || (len_q == '0))) begin
+    if (reg_wdata_i[CtrlRead] && (!stopped_i || busy || range_refused)) begin
       ctrl_refused = 1'b1;
     end
-    if (reg_wdata_i[CtrlPlay] && (!stopped_i || busy || (len_q == '0) || !running_i)) begin
+    if (reg_wdata_i[CtrlPlay] && (!stopped_i || busy || range_refused || !running_i)) begin
       ctrl_refused = 1'b1;
     end
   end
@@ -171,6 +175,8 @@ module nb_spy_regs
   `NB_ASSERT_ONEHOT0(one_command, {arm_o, stop_o, read_o, play_o})
   `NB_ASSERT_NEVER(arm_while_busy, arm_o && busy)
   `NB_ASSERT(read_when_stopped, read_o || play_o |-> stopped_i && !busy && (len_q != '0))
+  `NB_ASSERT(range_captured,
+             read_o || play_o |-> (spy_count_t'(start_q) < count_i) && (len_q <= count_i))
   `NB_ASSERT(play_when_running, play_o |-> running_i)
   `NB_ASSERT(len_in_range, (len_q != '0) |-> len_q <= spy_count_t'(SpyEntries))
   `NB_ASSERT(reg_known, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))

@@ -132,10 +132,13 @@ module tb_spy;
 
   // playback expectations
   bit               pb_skip_first = 1'b0;
-  int               pb_next = 0;
+  int               pb_first = 0;
+  int               pb_start = 0;
+  int               pb_count = 0;
   int               pb_left = 0;
   int               pb_entries = 0;
   int               pb_skipped = 0;
+  int               pb_cancels = 0;
   algo_vec_t        due_at                   [int];
 
   // pulses expected within a window of cycles
@@ -302,15 +305,15 @@ module tb_spy;
         pb_skipped++;
         check_eq("pb_valid in the window", pb_valid, 0);
       end else begin
-        event_t e = mdl.ring[pb_next];
+        int index = ring_index(pb_first, pb_start, pb_count, pb_entries);
+        event_t e = mdl.ring[index];
         check_eq("pb_valid", pb_valid, 1);
         checks++;
-        if (pb_payload !== e.payload) fail($sformatf("pb_payload of ring entry %0d", pb_next));
+        if (pb_payload !== e.payload) fail($sformatf("pb_payload of ring entry %0d", index));
         check_eq("pb_cause", pb_cause, e.cause);
         check_eq("pb_link_err", pb_link_err, e.link_err);
         due_at[cur+PlaybackDueDelay] = e.due;
         pb_entries++;
-        pb_next = (pb_next + 1) % Entries;
         pb_left--;
         if (pb_left == 0) begin
           mdl.playing = 1'b0;
@@ -321,6 +324,8 @@ module tb_spy;
     end else begin
       check_eq("pb_valid outside a playback slot", pb_valid, 0);
     end
+    // the end of the run ends a playback
+    if (mdl.playing && !running) cancel_playback();
     check_eq("pb_due_valid", pb_due_valid, due_at.exists(cur));
     if (due_at.exists(cur)) begin
       check_eq("pb_due", pb_due, due_at[cur]);
@@ -384,6 +389,7 @@ module tb_spy;
       acc_rdata = reg_rdata;
       acc_cycle = cur;
       if (acc_write && !err) begin
+        if (acc_addr == AddrCtrl && (acc_data & CtrlStop) && mdl.playing) cancel_playback();
         armed_now = (acc_addr == AddrCtrl) && ((acc_data & CtrlArm) != 0);
         mdl.apply_write(acc_addr, acc_data, cur);
         if (acc_addr == AddrCtrl && (acc_data & CtrlRead)) start_readout();
@@ -421,10 +427,21 @@ module tb_spy;
 
   function automatic void start_playback();
     pb_skip_first = 1'b1;
-    pb_next = mdl.range_index(0);
+    pb_first = mdl.first;
+    pb_start = mdl.start;
+    pb_count = mdl.count;
     pb_left = mdl.len;
     pb_entries = 0;
     pb_skipped = 0;
+  endfunction
+
+  // entries not yet replayed are dropped, and the end is signalled as for a full playback
+  function automatic void cancel_playback();
+    mdl.playing   = 1'b0;
+    pb_skip_first = 1'b0;
+    pb_cancels++;
+    done_from  = cur + 1;
+    done_until = cur + 2;
   endfunction
 
   task automatic run(int cycles);
@@ -516,6 +533,9 @@ module tb_spy;
       "committed": test_committed();
       "committed_arm": test_committed_arm();
       "command_at_stop": test_command_at_stop();
+      "range_edges": test_range_edges();
+      "playback_cancel": test_playback_cancel();
+      "register_rules": test_register_rules();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

@@ -58,6 +58,11 @@ package tb_spy_pkg;
     endfunction
   endclass
 
+  // ring index of entry k of a range, which wraps at the number of entries captured
+  function automatic int ring_index(int first, int start, int count, int k);
+    return (first + (start + k) % count) % Entries;
+  endfunction
+
   // beats of an entry as the readout stream carries them
   function automatic void entry_beats(event_t e, output logic [63:0] beat[BeatsPerEntry]);
     for (int k = 0; k < 16; k++) beat[k] = e.payload[64*k+:64];
@@ -115,7 +120,12 @@ package tb_spy_pkg;
     endfunction
 
     function int range_index(int k);
-      return (first + start + k) % Entries;
+      return ring_index(first, start, count, k);
+    endfunction
+
+    // a range must start at a captured entry and hold no more than the entries captured
+    function bit range_refused();
+      return (len == 0) || (start >= count) || (len > count);
     endfunction
 
     function bit busy();
@@ -147,8 +157,10 @@ package tb_spy_pkg;
               + (data & CtrlPlay ? 1 : 0);
           if (cmds > 1) return 1'b1;
           if ((data & CtrlArm) && busy()) return 1'b1;
-          if ((data & CtrlRead) && (state != ModelStopped || busy() || len == 0)) return 1'b1;
-          if ((data & CtrlPlay) && (state != ModelStopped || busy() || len == 0 || !running)) begin
+          if ((data & CtrlRead) && (state != ModelStopped || busy() || range_refused()))
+            return 1'b1;
+          if ((data & CtrlPlay) && (state != ModelStopped || busy() || range_refused() || !running))
+          begin
             return 1'b1;
           end
           return 1'b0;

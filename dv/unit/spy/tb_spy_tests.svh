@@ -455,3 +455,198 @@ task automatic test_command_at_stop();
   check_eq("stopped pulses", stops_seen, 2);
   check_eq("done pulses", dones_seen, 2);
 endtask
+
+task automatic expect_range_refused(int start, int len, int command);
+  access (1'b1, AddrStart, start);
+  access (1'b1, AddrLen, len);
+  expect_refused(AddrCtrl, command);
+endtask
+
+task automatic start_play(int start, int len);
+  access (1'b1, AddrStart, start);
+  access (1'b1, AddrLen, len);
+  access (1'b1, AddrCtrl, CtrlPlay);
+  check_eq("play accepted", acc_err, 0);
+endtask
+
+task automatic play_range(int start, int len);
+  start_play(start, len);
+  wait_playback();
+  check_eq("entries replayed", pb_entries, len);
+endtask
+
+// ranges against the entries captured, which are where a range wraps
+task automatic test_range_edges();
+  start_run();
+  error_percent = 10;
+
+  // nothing captured
+  access (1'b1, AddrCtrl, CtrlArm);
+  live_traffic = 1'b0;
+  run(20);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(0, 0);
+  expect_range_refused(0, 1, CtrlRead);
+  expect_range_refused(0, 1, CtrlPlay);
+  live_traffic = 1'b1;
+
+  // one entry
+  capture(1);
+  check_ring(1, 0);
+  expect_range_refused(0, 30, CtrlRead);
+  expect_range_refused(1, 1, CtrlRead);
+  expect_range_refused(0, 2, CtrlPlay);
+  read_range(0, 1, 100);
+  play_range(0, 1);
+
+  // a short capture after a full one, so the storage past the newest entry holds old entries
+  capture(600);
+  capture(30);
+  check_ring(30, 0);
+  read_range(0, 30, 80);
+  read_range(1, 30, 80);
+  read_range(20, 20, 100);
+  read_range(29, 1, 100);
+  expect_range_refused(30, 1, CtrlRead);
+  expect_range_refused(0, 31, CtrlRead);
+  expect_range_refused(29, 31, CtrlRead);
+  expect_range_refused(30, 1, CtrlPlay);
+  expect_range_refused(0, 31, CtrlPlay);
+  play_range(25, 12);
+  play_range(0, 30);
+
+  // a capture that wrapped holds all 512 entries, from the oldest
+  capture(700);
+  check_ring(Entries, 700 % Entries);
+  read_range(511, Entries, 90);
+  read_range(300, 300, 100);
+  play_range(500, 20);
+  check_eq("beats", beats_seen, (1 + 30 + 30 + 20 + 1 + Entries + 300) * BeatsPerEntry);
+  check_eq("done pulses", dones_seen, 11);
+endtask
+
+task automatic restart_run();
+  run_plan   = 1'b1;
+  slot_base  = cur + 2;
+  slot_count = 0;
+  crossing   = 0;
+  run(4);
+endtask
+
+// a playback cut short by the end of the run or by SPY_CTRL.STOP
+task automatic test_playback_cancel();
+  int earlier;
+  start_run();
+  error_percent = 10;
+  capture(60);
+
+  // the run ends
+  start_play(0, 50);
+  while (pb_entries < 10) step();
+  run_plan = 1'b0;
+  wait_playback();
+  check_eq("entries before the run ended", pb_entries, 10);
+  check_eq("cancels", pb_cancels, 1);
+  expect_read(AddrStatus, 2 | (60 << 16));
+  expect_refused(AddrCtrl, CtrlPlay);
+  read_range(0, 60, 100);
+  restart_run();
+
+  // a stop in the middle of a slot
+  start_play(5, 40);
+  while (pb_entries < 8) step();
+  run(1);
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("stop accepted", acc_err, 0);
+  wait_playback();
+  check_eq("entries before the stop", pb_entries, 8);
+  earlier = live_events;
+  run(8);
+  check_eq("live events after the stop", live_events - earlier, 2);
+
+  // a stop in slot phase 3, with the next entry read and not yet handed over
+  start_play(50, 30);
+  while (pb_entries < 3) step();
+  while ((cur + 2 - slot_base) % SlotCycles != 0) step();
+  earlier = live_events;
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("stop in phase 3", (acc_cycle - slot_base) % SlotCycles, SlotCycles - 1);
+  run(2);
+  check_eq("live event in the next slot", live_events - earlier, 1);
+  wait_playback();
+  check_eq("entries before the phase 3 stop", pb_entries, 3);
+
+  // a stop before the first entry, then an arm in the next cycle
+  start_play(0, 60);
+  access (1'b1, AddrCtrl, CtrlStop);
+  access (1'b1, AddrCtrl, CtrlArm);
+  check_eq("arm after the cancel accepted", acc_err, 0);
+  check_eq("entries of the cancelled playback", pb_entries, 0);
+  run_events(10);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(10, 0);
+
+  // a stop in the cycle that hands over the last entry ends it once
+  start_play(0, 3);
+  while (pb_entries < 2) step();
+  while (!((cur + 1 - slot_base) % SlotCycles == 0)) step();
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("stop with the last entry", pb_entries, 3);
+  wait_playback();
+  play_range(0, 10);
+  check_eq("cancels", pb_cancels, 4);
+  check_eq("done pulses", dones_seen, 7);
+endtask
+
+// command combinations, STOP_ON_ERROR on refusal and SPY_LEN values
+task automatic test_register_rules();
+  start_run();
+  error_percent = 10;
+  expect_read(AddrCtrl, CtrlStopOnError);
+  for (int c = 0; c < 16; c++) begin
+    int data;
+    if ($countones(c) < 2) continue;
+    data = ((c & 1) ? CtrlArm : 0) | ((c & 2) ? CtrlStop : 0) | ((c & 4) ? CtrlRead : 0)
+        | ((c & 8) ? CtrlPlay : 0);
+    expect_refused(AddrCtrl, data);
+    expect_read(AddrCtrl, CtrlStopOnError);
+  end
+  expect_refused(AddrCtrl, CtrlRead);
+  expect_read(AddrCtrl, CtrlStopOnError);
+  access (1'b1, AddrCtrl, 0);
+  check_eq("write without a command accepted", acc_err, 0);
+  expect_read(AddrCtrl, 0);
+  expect_refused(AddrCtrl, CtrlPlay | CtrlStopOnError);
+  expect_read(AddrCtrl, 0);
+  access (1'b1, AddrCtrl, CtrlStopOnError);
+  expect_read(AddrCtrl, CtrlStopOnError);
+
+  // SPY_LEN at its reset value refuses READ and PLAY
+  error_percent = 0;
+  capture(20, 1);
+  check_ring(20, 0);
+  expect_read(AddrLen, 0);
+  expect_refused(AddrCtrl, CtrlRead);
+  expect_refused(AddrCtrl, CtrlPlay);
+
+  // the SPY_LEN check is made on bits 9:0
+  expect_refused(AddrLen, 0);
+  expect_refused(AddrLen, 513);
+  expect_refused(AddrLen, 1023);
+  expect_refused(AddrLen, 'h400);
+  expect_read(AddrLen, 0);
+  access (1'b1, AddrLen, 'hFC01);
+  check_eq("len 0xFC01 accepted", acc_err, 0);
+  expect_read(AddrLen, 1);
+  access (1'b1, AddrLen, 20);
+  expect_refused(AddrLen, 0);
+  expect_read(AddrLen, 20);
+  access (1'b1, AddrStart, 'h3FF);
+  expect_read(AddrStart, 'h1FF);
+  access (1'b1, AddrStart, 0);
+  read_range(0, 20, 100);
+  play_range(0, 20);
+  check_eq("done pulses", dones_seen, 2);
+endtask

@@ -9,3 +9,6 @@ UNIT_TESTS += unit/spy:reset_readout
 UNIT_TESTS += unit/spy:committed
 UNIT_TESTS += unit/spy:committed_arm
 UNIT_TESTS += unit/spy:command_at_stop
+UNIT_TESTS += unit/spy:range_edges
+UNIT_TESTS += unit/spy:playback_cancel
+UNIT_TESTS += unit/spy:register_rules
