@@ -96,7 +96,10 @@ Bench                  What it checks
                        saturation, registers
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset, the
-                       committed bit, including an ``ARM`` in the completion cycle
+                       committed bit, including an ``ARM`` in the completion cycle,
+                       ranges that end at, wrap past or reach beyond the entries
+                       captured, playbacks ended by ``STOP`` and by the end of the
+                       run, command combinations and ``SPY_LEN`` values
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
