@@ -814,8 +814,8 @@ not stopped, or while a readout or playback runs, ``PLAY`` while the run
 is stopped, ``ARM`` while a readout or playback runs, and ``READ`` or
 ``PLAY`` with a range refused as above are refused with ``pslverr``. A
 refused ``SPY_CTRL`` write changes nothing, ``STOP_ON_ERROR`` included.
-``STOP`` is never refused. It ends a capture or a playback and does
-nothing otherwise, so a readout always runs to its last beat.
+A ``STOP`` alone is never refused. It ends a capture or a playback and
+does nothing otherwise, so a readout always runs to its last beat.
 
 ``SPY_LEN`` resets to 0, so ``READ`` and ``PLAY`` are refused until it is
 written. A ``SPY_LEN`` write whose bits 9:0 are 0 or above 512 is refused

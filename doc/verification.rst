@@ -295,6 +295,10 @@ Test                         What it checks                                     
                              first captured, is not captured, and is dropped before
                              the first replay; the captured entries read out
 ``top_twr:spy_phase3``       the same in the tower build                                8
+``top:spy_cancel``           a playback ended by ``SPY_CTRL.STOP`` in slot phase 1,     9
+                             with a commit pending that then completes, and one
+                             ended by clearing ``CTRL.ENABLE`` and followed by an
+                             accepted ``ARM``, each with ``SPY_DONE`` and ``SPY_STATUS``
 ``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
                              read cycle: that event gets its decision and counts in
                              ``EVENT_COUNT``, no later slot is read, and a new run

@@ -71,6 +71,7 @@ class nb_tests;
       "model_cause": model_cause();
       "uc4": uc4();
       "uc4_mon": uc4_mon();
+      "spy_cancel": spy_cancel();
       "commit_resync", "commit_resync_xinit": more.commit_resync();
       "commit_traffic", "commit_traffic_xinit": more.commit_traffic();
       "commit_meet": more.commit_meet();
@@ -1167,5 +1168,93 @@ class nb_tests;
     check_latency();
     counters_check();
   endtask
-endclass
 
+  // playbacks ended early by SPY_CTRL.STOP and by the end of the run
+  task spy_cancel();
+    int            orbit_slots = 400;
+    longint        play_slot;
+    longint        stop_slot;
+    longint        last_slot;
+    longint        done;
+    longint        limit;
+    int            dones_before;
+    bit     [31:0] data;
+    reset_block(0);
+    timing(orbit_slots, 0, 80, 5, LinkEnAll);
+    env.load_sine();
+    decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(case_model("ens_rand_4.hex"));
+    env.lead = '{1, 0, 2, 0};
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot = 3 * orbit_slots;
+    env.board.keep = 1;
+    env.start_run(0, 1);
+    while (env.commit.dones != 1) env.wait_cycles(1);
+
+    command_at(RegSpyCtrl, SpyArm, orbit_slots + 100, 1);
+    command_at(RegSpyCtrl, SpyStop, orbit_slots + 160, 1);
+    spy_stopped_wait(400, "capture stop");
+    env.check(env.spy_ring.size() == 60, $sformatf("%0d entries", env.spy_ring.size()));
+
+    // a stop in slot phase 1 keeps the entry of its slot, the next slot is live
+    env.write(RegSpyStart, 10);
+    env.write(RegSpyLen, 40);
+    play_slot = (env.cycle - env.base) / 4 + 8;
+    stop_slot = play_slot + 12;
+    env.check(!env.window_open(play_slot) && !env.window_open(stop_slot + 2),
+              "the playback runs into a quiet window");
+    command_at(RegSpyCtrl, SpyPlay, play_slot, 1);
+    env.check(env.play_active && env.play_first_slot == play_slot + 2,
+              "PLAY in phase 1 was refused or misplaced");
+    while (env.play_queue.size() > stop_slot - play_slot - 1) void'(env.play_queue.pop_back());
+    dones_before = env.commit.dones;
+    command_at(RegCtrl, CtrlEnable | CtrlCommit, play_slot + 5, 2);
+    spy_status_check(4'hA, "SPY_STATUS while playing");
+    command_at(RegSpyCtrl, SpyStop, stop_slot, 1);
+    env.wait_cycles(8);
+    env.check(!env.play_active, "playback model still active after the stop");
+    env.read_check(RegSpyStatus, 32'h2, 32'hF, "SPY_STATUS after the stop");
+    env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the stop");
+    env.write(RegIntCause, 32'h80);
+    env.check(env.commit.pending, "commit not pending after the playback");
+    limit = env.cycle + 8 * orbit_slots;
+    while (env.commit.dones == dones_before && env.cycle < limit) env.wait_cycles(1);
+    env.check(env.commit.dones == dones_before + 1, "commit did not complete after the playback");
+    env.check_status();
+
+    // the end of the run ends a playback, and the spy takes commands again
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, 60);
+    play_slot = (env.cycle - env.base) / 4 + 8;
+    while (env.window_open(play_slot) || env.window_open(play_slot + 10)) play_slot++;
+    last_slot = play_slot + 10;
+    env.check(!env.window_open(play_slot) && !env.window_open(last_slot),
+              "the playback runs into a quiet window");
+    env.last_slot = last_slot;
+    command_at(RegSpyCtrl, SpyPlay, play_slot, 1);
+    while (env.play_queue.size() > last_slot - play_slot - 1) void'(env.play_queue.pop_back());
+    command_at(RegCtrl, 0, last_slot, 1);
+    env.wait_cycles(2);
+    read_free(RegSpyStatus, data, done);
+    env.check(
+        done >= env.base + 4 * last_slot + 4 && done <= env.base + 4 * last_slot + 6
+              && data[3] == 0,
+        $sformatf(
+        "SPY_STATUS 0x%08h in cycle %0d, %0d cycles after the disable",
+        data,
+        done,
+        done - (env.base + 4 * last_slot + 1)
+        ));
+    env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the end of the run");
+    env.write(RegSpyCtrl, SpyArm);
+    env.read_check(RegSpyStatus, 32'h1, 32'hF, "SPY_STATUS after an arm");
+    env.drain();
+    print_summary();
+    env.check(env.board.replayed == 11 + 9, $sformatf("%0d replayed decisions", env.board.replayed
+              ));
+    check_latency();
+    counters_check();
+  endtask
+endclass

@@ -21,3 +21,4 @@ TOP_TESTS += top:directed_xinit:+verilator+rand+reset+2,+verilator+seed+3
 TOP_TESTS += top:commit_traffic_xinit:+verilator+rand+reset+2,+verilator+seed+8
 TOP_TESTS += top:spy_phase3
 TOP_TESTS += top:disable_read
+TOP_TESTS += top:spy_cancel

@@ -648,5 +648,24 @@ task automatic test_register_rules();
   access (1'b1, AddrStart, 0);
   read_range(0, 20, 100);
   play_range(0, 20);
-  check_eq("done pulses", dones_seen, 2);
+
+  // range writes during a readout and a playback change neither
+  access (1'b1, AddrStart, 3);
+  access (1'b1, AddrLen, 12);
+  tready_percent = 20;
+  access (1'b1, AddrCtrl, CtrlRead);
+  check_eq("read accepted", acc_err, 0);
+  run(20);
+  access (1'b1, AddrStart, 7);
+  access (1'b1, AddrLen, 1);
+  wait_readout();
+  tready_percent = 100;
+  start_play(15, 10);
+  run(10);
+  access (1'b1, AddrStart, 0);
+  access (1'b1, AddrLen, 2);
+  wait_playback();
+  check_eq("entries replayed", pb_entries, 10);
+  check_eq("beats", beats_seen, (20 + 12) * BeatsPerEntry);
+  check_eq("done pulses", dones_seen, 4);
 endtask
