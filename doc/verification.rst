@@ -298,7 +298,8 @@ Test                         What it checks                                     
 ``top:spy_cancel``           a playback ended by ``SPY_CTRL.STOP`` in slot phase 1,     9
                              with a commit pending that then completes, and one
                              ended by clearing ``CTRL.ENABLE`` and followed by an
-                             accepted ``ARM``, each with ``SPY_DONE`` and ``SPY_STATUS``
+                             accepted ``ARM``, each with ``SPY_DONE`` and
+                             ``SPY_STATUS``
 ``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
                              read cycle: that event gets its decision and counts in
                              ``EVENT_COUNT``, no later slot is read, and a new run
