@@ -102,7 +102,10 @@ Bench                  What it checks
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset, the
                        committed bit, including an ``ARM`` in the completion cycle,
-                       ``READ`` and ``PLAY`` in the first stopped cycle
+                       ``READ`` and ``PLAY`` in the first stopped cycle,
+                       ranges that end at, wrap past or reach beyond the entries
+                       captured, playbacks ended by ``STOP`` and by the end of the
+                       run, command combinations and ``SPY_LEN`` values
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
@@ -298,6 +301,11 @@ Test                         What it checks                                     
                              first captured, is not captured, and is dropped before
                              the first replay; the captured entries read out
 ``top_twr:spy_phase3``       the same in the tower build                                8
+``top:spy_cancel``           a playback ended by ``SPY_CTRL.STOP`` in slot phase 1,     9
+                             with a commit pending that then completes, and one
+                             ended by clearing ``CTRL.ENABLE`` and followed by an
+                             accepted ``ARM``, each with ``SPY_DONE`` and
+                             ``SPY_STATUS``
 ``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
                              read cycle: that event gets its decision and counts in
                              ``EVENT_COUNT``, no later slot is read, and a new run
