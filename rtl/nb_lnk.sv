@@ -71,6 +71,8 @@ module nb_lnk
   logic                                            event_now;
   logic                                            live_now;
   logic                                            replay_now;
+  logic                                            grid_valid;
+  logic                                            grid_valid_q;
 
   logic        [ NumLinks-1:0]                     link_active;
   logic        [ NumLinks-1:0]                     entry_valid;
@@ -84,6 +86,8 @@ module nb_lnk
 
   link_flags_t [ NumLinks-1:0]                     sticky_q;
   link_flags_t [ NumLinks-1:0]                     sticky_d;
+  link_flags_t [ NumLinks-1:0]                     sticky_kept;
+  link_flags_t [ NumLinks-1:0]                     set_prev_q;
   logic        [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
   logic        [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
   logic                                            link_error_q;
@@ -132,6 +136,19 @@ module nb_lnk
 
   assign read = enable_i && running_i && (phase_i == '0);
 
+  // A record reaches the alignment buffer one cycle after it ends, so the buffer takes the grid
+  // valid of the previous cycle. A record that ends in the cycle of the run-start resync is then
+  // discarded like the ones before it.
+  assign grid_valid = enable_i && phase_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_valid_q <= 1'b0;
+    end else begin
+      grid_valid_q <= grid_valid;
+    end
+  end
+
   // per-link receivers
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     logic                                         rec_valid;
@@ -149,6 +166,7 @@ module nb_lnk
         .clk_i,
         .rst_ni,
         .active_i      (link_active[l]),
+        .phase_valid_i (grid_valid),
         .tdata_i       (tdata_i[l]),
         .tuser_i       (tuser_i[l]),
         .tlast_i       (tlast_i[l]),
@@ -164,14 +182,14 @@ module nb_lnk
         .beat3_phase_o (beat3_phase[l])
     );
 
-    // records that end before the run-start resync has set the phase are discarded
+    // records that end at or before the run-start resync are discarded
     nb_lnk_align #(
         .LinkWidth  (LinkWidth),
         .SlotsBehind(SlotsBehind)
     ) u_align (
         .clk_i,
         .rst_ni,
-        .active_i       (link_active[l] && phase_valid_i),
+        .active_i       (link_active[l] && grid_valid_q),
         .rec_valid_i    (rec_valid),
         .rec_crossing_i (rec_crossing),
         .rec_data_i     (rec_data),
@@ -273,11 +291,14 @@ module nb_lnk
   assign event_error_o = event_error_q;
 
   // sticky status and error counters
+  // The clear comes one cycle after its register access. A flag set in the access cycle is
+  // kept, because a flag set in the cycle of its clear stays set.
   always_comb begin
     newly_set = 1'b0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      sticky_d[l] = (sticky_q[l] & ~status_clear_i[l]) | status_set[l];
-      newly_set |= (status_set[l] & ~sticky_q[l]) != '0;
+      sticky_kept[l] = sticky_q[l] & ~(status_clear_i[l] & ~set_prev_q[l]);
+      sticky_d[l] = sticky_kept[l] | status_set[l];
+      newly_set |= (status_set[l] & ~sticky_kept[l]) != '0;
       count_sum[l] = {1'b0, count_q[l]} + (LinkCountWidth + 1)'(count_inc[l]);
     end
   end
@@ -285,10 +306,12 @@ module nb_lnk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_q     <= '0;
+      set_prev_q   <= '0;
       count_q      <= '0;
       link_error_q <= 1'b0;
     end else begin
       sticky_q     <= sticky_d;
+      set_prev_q   <= status_set;
       link_error_q <= newly_set;
       for (int unsigned l = 0; l < NumLinks; l++) begin
         count_q[l] <= (count_sum[l] > CountMax) ? CountMax[LinkCountWidth-1:0]

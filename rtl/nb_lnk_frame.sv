@@ -8,6 +8,7 @@ module nb_lnk_frame
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic                                         active_i,
+    input  logic                                         phase_valid_i,
     input  logic      [    LinkWidth-1:0]                tdata_i,
     input  logic      [    UserWidth-1:0]                tuser_i,
     input  logic                                         tlast_i,
@@ -118,7 +119,7 @@ module nb_lnk_frame
       last_beat_q <= last_beat_d;
       framing_q   <= framing_d;
       resync_q    <= resync_d;
-      if (tvalid_i && (beat == LastBeat)) begin
+      if (phase_valid_i && tvalid_i && (beat == LastBeat)) begin
         beat3_phase_q <= phase_i;
       end
     end
