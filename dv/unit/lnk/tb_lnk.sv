@@ -147,6 +147,7 @@ module tb_lnk;
   bit       rst_plan = 1'b0;
   bit       en_plan = 1'b0;
   bit       first_cycle_beat = 1'b0;
+  bit       from_reset = 1'b0;
   bit       pb_active_plan           [int];
   replay_t  pb_plan                  [int];
   int       status_next              [NumLinks];
@@ -251,6 +252,11 @@ module tb_lnk;
     quiet_start = crossing_t'(seg.quiet_start);
     quiet_len = OrbitLenWidth'(seg.quiet_len);
     link_en = seg.link_en;
+    // a planned clear reaches the unit one cycle after its register access, as from the csr
+    for (int l = 0; l < NumLinks; l++) begin
+      if (seg.clear_at[l].exists(cur - 1)) status_clear[l] = seg.clear_at[l][cur-1];
+      else if (seg.clear_at[l].exists(cur - 2)) status_clear[l] = '0;
+    end
     pb_active = pb_active_plan.exists(cur);
     pb_valid = pb_plan.exists(cur);
     if (pb_valid) begin
@@ -320,6 +326,7 @@ module tb_lnk;
     if (!seg.disable_at_end) rst_plan = 1'b0;
     step();
     check_segment();
+    from_reset = 1'b0;
   endtask
 
   function automatic void check_segment();
@@ -334,6 +341,8 @@ module tb_lnk;
     end
     checks++;
     if (expected_events == 0) fail("segment expected no events");
+    checks++;
+    if (mdl.clear_unplaced) fail("scenario: a status clear the model cannot place");
     check_eq("events seen", events_seen, expected_events);
     check_eq("link_error pulses", pulses_seen, mdl.pulse_cycles.num());
     // a reset at the end clears the status, so it is only compared after a disable
@@ -344,8 +353,11 @@ module tb_lnk;
         check_eq($sformatf("link %0d locked", l), status[l].locked, mdl.locked[l]);
         if (mdl.locked[l]) check_eq($sformatf("link %0d lead", l), status[l].lead, mdl.lead[l]);
       end
+      // with no beat 3 since the run start the phase is kept, 0 from reset
       if (mdl.beat3_phase[l] >= 0) begin
         check_eq($sformatf("link %0d beat3 phase", l), status[l].beat3_phase, mdl.beat3_phase[l]);
+      end else if (from_reset) begin
+        check_eq($sformatf("link %0d beat3 phase from reset", l), status[l].beat3_phase, 0);
       end
     end
     $display("%0d: segment done, %0d events, %0d errored, %0d checks so far", cur, events_seen,
@@ -364,8 +376,9 @@ module tb_lnk;
   endtask
 
   task automatic reset_block(int cycles);
-    rst_plan = 1'b0;
-    en_plan  = 1'b0;
+    rst_plan   = 1'b0;
+    en_plan    = 1'b0;
+    from_reset = 1'b1;
     repeat (cycles) begin
       step();
       check_eq("no event in reset", evt_valid, 0);
@@ -397,6 +410,9 @@ module tb_lnk;
       "read_misaligned": test_read_misaligned();
       "relock_flagged": test_relock_flagged();
       "read_misaligned_flagged": test_read_misaligned_flagged();
+      "run_start_end": test_run_start_end();
+      "run_start_beat3": test_run_start_beat3();
+      "status_clear_cycle": test_status_clear_cycle();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

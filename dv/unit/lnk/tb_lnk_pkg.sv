@@ -78,6 +78,8 @@ package tb_lnk_pkg;
     bit    hw_resync_level[int];
     bit    sw_resync[int];
     beat_t beats[NumLinks][int];
+    // status clears by the cycle W of their register access
+    bit    [4:0] clear_at[NumLinks][int];
     int    t0 = -1;
 
     function void hw_resync(int t);
@@ -110,6 +112,9 @@ package tb_lnk_pkg;
     int            lead          [NumLinks];
     int            beat3_phase   [NumLinks];
     int            errored;
+    // a clear in a cycle where the model cannot place it, see run
+    bit            clear_unplaced;
+    bit      [4:0] clear_before  [NumLinks];
 
     function bit model_ok_at(segment seg, int cycle);
       return seg.model_ok_random ? ((mix32(cycle) & 7) != 0) : 1'b1;
@@ -186,6 +191,7 @@ package tb_lnk_pkg;
       first_slot = 0;
       for (int l = 0; l < NumLinks; l++) begin
         status_points[l].delete();
+        clear_unplaced = 1'b0;
         sticky[l] = '0;
         count[l] = 0;
         locked[l] = 1'b0;
@@ -198,7 +204,23 @@ package tb_lnk_pkg;
       nba_config(seg.orbit_len, seg.delay, seg.quiet_start, seg.quiet_len, int'(seg.link_en));
       for (int c = seg.enable_at; c <= seg.end_at; c++) begin
         bit enable;
+        bit clear_early[NumLinks];
+        bit clear_late[NumLinks];
         enable = c < seg.end_at;
+        // A clear in cycle W removes the flags set before W. Step c sets flags of cycle c
+        // (record closed by a beat 0, read) and of cycle c + 1 (record ended on this beat), so the
+        // clear goes in before step W - 1 and again after it for flags of cycle W - 1. The unit
+        // applies it one cycle after W, so the bits it removes still show up to cycle W + 1.
+        for (int l = 0; l < NumLinks; l++) begin
+          clear_early[l] = 1'b0;
+          clear_late[l]  = 1'b0;
+          if (seg.clear_at[l].exists(c + 1)) begin
+            if (seg.clear_at[l].exists(c)) clear_unplaced = 1'b1;
+            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
+            clear_before[l] = 5'(bits);
+            nba_status_clear(l, int'(seg.clear_at[l][c+1]));
+          end
+        end
         for (int l = 0; l < NumLinks && with_beats; l++) begin
           if (seg.beats[l].exists(c)) begin
             beat_t b;
@@ -248,7 +270,33 @@ package tb_lnk_pkg;
           point.cycle = int'(change_cycle);
           point.sticky = 5'(bits);
           point.errors = errors;
+          if (seg.clear_at[link].exists(c + 1)) begin
+            point.sticky |= clear_before[link];
+            if (change_cycle == c) clear_early[link] = 1'b1;
+            else clear_late[link] = 1'b1;
+          end
+          if (seg.clear_at[link].exists(c) && change_cycle == c) begin
+            point.sticky |= clear_before[link];
+          end
           status_points[link].push_back(point);
+        end
+        for (int l = 0; l < NumLinks; l++) begin
+          if (seg.clear_at[l].exists(c + 1)) begin
+            if (clear_early[l] && clear_late[l]) clear_unplaced = 1'b1;
+            if (clear_early[l] && !clear_late[l]) begin
+              nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
+              clear_before[l] |= 5'(bits);
+              nba_status_clear(l, int'(seg.clear_at[l][c+1]));
+            end
+          end
+          if (seg.clear_at[l].exists(c)) begin
+            status_point_t point;
+            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
+            point.cycle = c + 1;
+            point.sticky = 5'(bits);
+            point.errors = errors;
+            status_points[l].push_back(point);
+          end
         end
         // lock state before the disable of the last cycle takes effect
         if (c == seg.end_at - 1) begin

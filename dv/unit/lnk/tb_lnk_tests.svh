@@ -567,3 +567,93 @@ task automatic test_relock_flagged();
   expect_event(108, 0, 0);
   run_segment();
 endtask
+
+// back-to-back records before the run start, each link's last one ending near the resync cycle
+// t: on beat 3 in cycles t - 1 to t + 2, then closed by a beat 0 one cycle after the same ends
+task automatic test_run_start_end();
+  for (int closed = 0; closed < 2; closed++) begin
+    int t;
+    int spacing;
+    if (closed != 0) reset_block(3);
+    new_segment();
+    seg.model_ok_random = 1'b0;
+    mdl.schedule(seg);
+    t = seg.resyncs[0];
+    spacing = (closed != 0) ? 3 : 4;
+    for (int l = 0; l < NumLinks; l++) begin
+      int last_end;
+      last_end = t - 1 + l;
+      for (int e = last_end; e - spacing + 1 > seg.enable_at; e -= spacing) begin
+        for (int b = 0; b < spacing; b++) begin
+          add_beat(l, e - spacing + 1 + b, b, 1000 + (e % 64), b == 3);
+        end
+      end
+      // the beat 0 that closes the last record opens one that ends before slot 0
+      if (closed != 0) begin
+        add_beat(l, last_end + 1, 0, 2000, 0);
+        add_beat(l, last_end + 2, 1, 2000, 0);
+      end
+      stream(l, 0, 0, 100);
+    end
+    end_after_slot(100);
+    mdl.evaluate(seg);
+    // records that end after t are dropped, plus the partial one behind the closing beat 0
+    for (int l = 0; l < NumLinks; l++) begin
+      check_eq($sformatf("scenario: link %0d drops", l), mdl.count[l], (l >= 2) + closed);
+    end
+    expect_event(1, 0, 0);
+    run_segment();
+  end
+endtask
+
+// a beat 3 in the cycle of the run-start resync or before it leaves the beat-3 phase alone
+task automatic test_run_start_beat3();
+  int t;
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  seg.link_en = 4'b1000;
+  mdl.schedule(seg);
+  t = seg.resyncs[0];
+  add_beat(0, t, 3, 5, 1);
+  add_beat(1, t - 1, 3, 5, 1);
+  add_beat(2, t + 1, 3, 5, 1);
+  stream(3, 0, 0, 40);
+  end_after_slot(40);
+  mdl.evaluate(seg);
+  check_eq("scenario: beat 3 in t", mdl.beat3_phase[0], -1);
+  check_eq("scenario: beat 3 before t", mdl.beat3_phase[1], -1);
+  check_eq("scenario: beat 3 after t", mdl.beat3_phase[2], (t + 1 - mdl.c0) & 3);
+  check_eq("scenario: from reset", from_reset, 1);
+  run_segment();
+endtask
+
+// status clears one cycle before, in and after the cycle a flag is set, and a flag set again
+// right after its clear
+task automatic test_status_clear_cycle();
+  int set_at[NumLinks];
+  int again_at;
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  fault[0][30] = KindMissing;
+  fault[1][40] = KindMissing;
+  fault[2][50] = KindMissing;
+  fault[3][30] = KindMissing;
+  fault[3][60] = KindMissing;
+  for (int l = 0; l < NumLinks; l++) stream(l, l, 0, 100);
+  end_after_slot(100);
+  mdl.evaluate(seg);
+  for (int l = 0; l < NumLinks; l++) set_at[l] = mdl.status_points[l][0].cycle;
+  again_at = mdl.status_points[3][1].cycle;
+  seg.clear_at[0][set_at[0]-1] = 5'h1F;
+  seg.clear_at[1][set_at[1]] = 5'h1F;
+  seg.clear_at[2][set_at[2]+1] = 5'h1F;
+  seg.clear_at[3][again_at-1] = 5'h1F;
+  mdl.evaluate(seg);
+  check_eq("scenario: set after the clear", mdl.sticky[0], 5'h02);
+  check_eq("scenario: set in the clear cycle", mdl.sticky[1], 5'h02);
+  check_eq("scenario: set before the clear", mdl.sticky[2], 5'h00);
+  check_eq("scenario: set again after the clear", mdl.sticky[3], 5'h02);
+  check_eq("scenario: pulse after the clear", mdl.pulse_cycles.exists(again_at), 1);
+  run_segment();
+endtask

@@ -17,3 +17,6 @@ UNIT_TESTS += unit/lnk:relock_flagged
 UNIT_TESTS += unit/lnk:read_misaligned_flagged
 UNIT_TESTS += unit/lnk:faults_xinit:+verilator+rand+reset+2,+verilator+seed+3
 UNIT_TESTS += unit/lnk:resync_ambiguous_xinit:+verilator+rand+reset+2,+verilator+seed+17
+UNIT_TESTS += unit/lnk:run_start_end
+UNIT_TESTS += unit/lnk:run_start_beat3
+UNIT_TESTS += unit/lnk:status_clear_cycle
