@@ -63,6 +63,25 @@ event carries the state of the cycle before its read and the three always
 belong to the same commit. The bank always equals bit 0 of the epoch, and
 the units assert this at every stage that holds a tag.
 
+Link receivers
+--------------
+
+Each link has a framing checker (``nb_lnk_frame``) that registers every
+beat together with the flags of the open record, and an alignment buffer
+(``nb_lnk_align``). A record reaches the buffer one cycle after it ends,
+that is in the cycle after its beat 3, or in the cycle of the beat 0 that
+closes it early. The buffer is therefore enabled by the grid valid bit
+(``CTRL.ENABLE`` set and the slot phase known) of the previous cycle, so
+that a record ending in the cycle of the run-start resync is discarded
+like the records before it. The beat-3 phase register takes the grid
+valid bit of its own cycle.
+
+The status clear leaves ``nb_csr`` from a register and reaches the sticky
+bits one cycle after its access. The flags set in the access cycle are
+held for that cycle and excluded from the clear, which gives the result
+of a clear in the access cycle itself. The ``LINK_ERROR`` pulse compares
+the new flags with the sticky bits after the clear.
+
 Pipeline and latency
 --------------------
 

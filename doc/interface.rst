@@ -670,11 +670,13 @@ Bits        Access  Meaning
 ==========  ======  ==================================================
 
 The sticky bits are set when a record with that flag is written or
-dropped, or when the read flags it. The beat-3 phase is that of the last
-beat numbered 3 since the run-start resync. ``LINK_ERRORS`` counts each
-flagged or dropped record once, even when the read flags it again. It
-stops at 65535 and only a reset clears it, so clearing the status bits
-leaves it as it is.
+dropped, or when the read flags it. A flag set in the access cycle of the
+write that clears it stays set. The beat-3 phase is that of the last beat
+numbered 3 after the cycle ``t`` of the run-start resync. Until the first
+such beat of a run it keeps its previous value, which is 0 after reset.
+``LINK_ERRORS`` counts each flagged or dropped record once, even when the
+read flags it again. It stops at 65535 and only a reset clears it, so
+clearing the status bits leaves it as it is.
 
 Interrupts
 ~~~~~~~~~~
