@@ -323,6 +323,14 @@ Test                                  What it checks                            
 ``unit/lnk:read_misaligned_flagged``  as ``read_misaligned`` on one link, where one of the        0.3
                                       renumbered records also misses a beat; the read adds the
                                       misaligned cause to its framing cause
+``unit/lnk:run_start_end``            records ending from one cycle before to two cycles after    1.6
+                                      the run-start resync, on beat 3 and closed early by a
+                                      beat 0; only those after it reach the buffer
+``unit/lnk:run_start_beat3``          a beat 3 before, in and after the run-start resync; only    0.8
+                                      the last sets the beat-3 phase, the others leave 0
+``unit/lnk:status_clear_cycle``       status clears one cycle before, in and after the cycle a    0.8
+                                      flag is set, and a flag set again right after its clear,
+                                      which raises ``LINK_ERROR`` again
 ``top:uc3_random``                    random faults on single links and on all links at once,     12
                                       three resyncs in mid-event (pin and ``CTRL.RESYNC``) over
                                       four orbits at full rate; summary counts of every cause,
