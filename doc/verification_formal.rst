@@ -3,9 +3,11 @@ Formal verification
 
 Fixed latency and order, epoch and bank binding, the fold sequence, the
 slot numbering and the output delay are proved with SymbiYosys at small
-sizes, and so are the bank selection of ``nb_tree``, ``nb_acc`` and
-``nb_dec``, the exact and saturating score of ``nb_acc``, the cut tests of
-``nb_dec`` and its output register. The proofs read the RTL through
+sizes, and so are the leaves of ``nb_tree`` against a walk of the tree
+record, the bank selection of ``nb_tree``, ``nb_acc`` and ``nb_dec``, the
+exact and saturating score of ``nb_acc``, the cut tests, prescales, word
+and accept of ``nb_dec`` for live and replayed events, and its output
+register. The proofs read the RTL through
 ``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions
 of the units are left out and the harnesses carry their own immediate
 checks. The one exception is the delay proof of the register-file
@@ -52,7 +54,11 @@ nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held. 
 nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At most
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
-                                               For the leaf proof, each model row
+                                               For the walk proof, the model is a free
+                                               constant chosen in the first cycle,
+                                               and every tree row on the bus carries
+                                               that row of that bank. For the leaf
+                                               proof, each model row
                                                ``2t+1`` written to bank ``b`` carries
                                                leaves equal to ``2t + b + 1`` and class
                                                tag ``(t + b) mod 4``, and the node
@@ -61,7 +67,7 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
                                                copy of ``nb_tree`` holds the watched
                                                bank's contents in its bank 0.
 nb_acc_fv         ``nb_acc``, both builds,     Reset first. Leaves arrive in phases 0
-                  ``NUM_TREES`` = 4            to 3 on consecutive cycles with one
+                  ``NUM_TREES`` = 4 and 16     to 3 on consecutive cycles with one
                                                tag, and the next event may follow at
                                                once. The bus does not write the
                                                watched bank while the watched event is
@@ -69,6 +75,16 @@ nb_acc_fv         ``nb_acc``, both builds,     Reset first. Leaves arrive in pha
 nb_dec_fv         ``nb_dec``                   Reset first. Scores, tags, registers and
                                                the model bus free. The register file
                                                macros of the delay line are cut.
+nb_dec_replay_fv  ``nb_dec``                   As ``nb_dec_fv``. The stored due vector
+                                               is given with every replayed event and
+                                               only then. An unerrored event names a
+                                               bank to which the watched algorithm's
+                                               cut row has been written. The prescale
+                                               of the watched algorithm, the mask,
+                                               veto and default registers hold from
+                                               the cycle of an event's scores to the
+                                               cycle after, and no counter clear
+                                               falls in either cycle.
 ================  ===========================  =========================================
 
 In ``nb_core_fv`` every register, commit and playback request can be
@@ -109,8 +125,8 @@ different result for some choice of contents.
   assumed to hold what the watched bank of the unit holds. Every leaf and
   class tag of an event of the watched bank must be equal in both. The
   copy is the same RTL, so this proof shows the bank selection of the
-  stages only. The phase selection and the path from the bus into the
-  bank flops rest on the leaf proof, for the leaf and class fields.
+  stages only, with contents that may change in any cycle. The walk proof
+  below checks the values against the specification.
 * ``nb_acc`` is compared with a reference in the harness, written from
   the specification. It watches one event of the watched bank, adds the
   bias last written to that bank and the leaves of the watched class over
@@ -128,6 +144,99 @@ the watched bank while the watched event is in the unit, which the epoch
 proof shows for the core. The ``nb_dec`` reference takes every write at
 the same edge as the unit and needs no such rule, and neither does the
 ``nb_tree`` copy, whose bank follows the unit's in every cycle.
+
+Tree walk
+---------
+
+The walk proof checks every leaf and class tag of ``nb_tree`` against a
+reference in the harness that is written from the tree record and
+evaluation rules of the interface specification. The model is a free
+constant with a 1024-bit record for every tree of each bank, so the two
+banks hold unrelated trees, and the bus carries the rows of that model
+whenever it writes a tree row, at any time and in any order. Events of
+both banks follow each other at the full rate of one per slot.
+
+The reference takes the record apart at the bit positions of the
+specification, not through the package's record type. For an event that
+entered in cycle c, engine e in phase p must give, in cycle c + 5 + p,
+the leaf reached by walking tree ``p E + e`` of the event's bank with the
+event's features: gather the 8 indexed features, compare ``x[select n] <=
+threshold n`` at each node, and go from the root through 5 levels to the
+left child on a true comparison. The class tag is bits 1022:1021 of the
+same record. The check applies to an event whose two rows of that tree
+were on the bus before the cycle in which it entered, because the bank
+flops have no reset. The harness takes the walk in registered steps that
+follow the event through the fanout, gather, node select and compare
+stages, which keeps every comparison with the unit local to one stage.
+
+The proof covers the bus decode and the row register, the path of every
+record field into the bank flops, the gather, the node selects, the rule
+that ``x <= threshold`` goes left, the leaf select, and the phase and bank
+selection of every stage. It runs at 4 trees, with one engine. The
+mapping of trees to engines at more than one engine rests on the leaf
+proof at 8 trees.
+
+Replayed events
+---------------
+
+The replay proof checks the decision of ``nb_dec`` for live and replayed
+events against the prescale rules of the interface specification. The
+harness keeps the counter of one watched algorithm, a free constant, and
+the cut definitions of that algorithm in both banks. The counter is
+cleared by reset and by either clear input, and a live, unerrored event
+with a raw pass moves it to 0 when due and up by one otherwise. Replayed
+and errored events leave it alone. For every event the early decision
+must show:
+
+* the raw result of the watched algorithm, from the cut definition of the
+  event's bank,
+* the stored due vector on ``due_o`` for a replayed event, and for a live
+  event the due bit of the watched algorithm, ``P != 0`` and ``C >= P -
+  1``,
+* the pass vector as raw and due, and for an unerrored event the word as
+  raw, due and not masked, with the watched bit checked against the
+  reference and the whole word against ``raw_o`` and ``due_o``,
+* the accept bit from the word, the veto bits and the mask,
+* the default word and accept bit for an errored event, and its error and
+  playback bits.
+
+Because the watched algorithm is free, the raw and due bits of every
+algorithm are covered, and the checks of the word and the accept bit
+against ``raw_o`` and ``due_o`` then cover every bit. The specification
+leaves free the order of a register write and an event in flight, so the
+harness keeps the registers steady and the counters uncleared around each
+event. The spy's capture of the due vector and its delivery to ``nb_dec``
+at the core are not part of this proof.
+
+Tree count of ``nb_acc``
+------------------------
+
+The score proof runs at 4 trees, where the carry-save tree has one input,
+and at 16 trees, where it has two rows of full adders, the first with a
+passed input, and a final pair. A run at 32 trees did not end within 10 minutes, and a
+proof of the carry-save tree alone at 32 inputs did not end within 7
+minutes. The proof holds at 128 trees by the following argument.
+
+* The tree count changes only the number of carry-save inputs ``E`` and
+  the offset ``2048 NUM_TREES`` taken off each stored bias. The masking,
+  the phase sum register, the accumulate stage and the saturation are the
+  same logic at every count.
+* Every row of the carry-save tree maps three operands a, b and c to
+  ``a ^ b ^ c`` and the majority shifted left by one, which keeps their
+  sum modulo 2^17, and passes the remaining operands on. The module is
+  the same recursion at every input count, so ``sum + carry`` equals the
+  sum of its inputs modulo 2^17 for every ``E``, as the proofs at 1 and 4
+  inputs show for the rows they contain. The inputs are offset leaves of
+  at most 4095, and 32 x 4095 = 131,040 is below 2^17, so the phase sum is
+  exact at 128 trees.
+* The four phases add ``4 E 2048 = 2048 NUM_TREES``, which cancels the
+  bias offset. At 128 trees every partial total lies between -131,072 -
+  262,144 and 131,071 + 262,144, within the 20-bit accumulator, so the
+  total is exact and is saturated once as at 16 trees. The elaboration
+  checks of ``nb_acc`` state both width rules.
+
+The ``nb_acc`` unit bench and the concurrent form check the scores at
+128 trees in simulation.
 
 The ``nb_dec`` proof also shows that the early record is the decision of
 the cycle before and that the output register holds the delay line's
@@ -199,19 +308,32 @@ nb_tree fold               Every feature vector gives ``leaf_valid_o`` on 4 cons
 nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` of a slice of
                            bank ``b`` come from tree ``p * E + e`` of bank ``b``, with E =
                            ``NUM_TREES / 4``.
+nb_tree walk               For every event whose tree rows were written before it entered,
+                           the leaf and class of engine ``e`` in phase ``p`` leave ``5 + p``
+                           cycles after the event, with its bank, and equal the walk of tree
+                           ``p * E + e`` of that bank with the event's features. Helpers
+                           state the walk step of every stage and that the bank flops and
+                           the row register hold the rows of the model.
 nb_tree select             For every event of the watched bank, the leaf and class of every
                            engine and phase equal those of a copy of ``nb_tree`` whose bank
                            0 holds that bank's contents. Helpers state that every stage
                            holding a slice of the watched bank agrees with the copy's.
-nb_datapath acc            The score of the watched class for the watched event is the
-                           bias of its bank plus the leaves of that class, summed exactly
-                           and saturated once. In the tower build class 0 takes every
-                           leaf and the other scores are 0. Helpers state the phase sums
-                           and the accumulator at every phase.
+nb_datapath acc            At 4 and 16 trees, the score of the watched class for the
+                           watched event is the bias of its bank plus the leaves of that
+                           class, summed exactly and saturated once. In the tower build
+                           class 0 takes every leaf and the other scores are 0. Helpers
+                           state the phase sums and the accumulator at every phase.
 nb_datapath dec            The raw result of the watched algorithm for every event of the
                            watched bank is the signed cut test of that bank's definition.
                            The early register and the output register each hold the
                            record of the cycle before.
+nb_datapath replay         A replayed event shows its stored due vector, a live event the
+                           due bit of the counter of the watched algorithm, and only live
+                           unerrored events move the counter. Raw, pass, word, accept,
+                           error and playback follow the decision rules, and an errored
+                           event gives the default word and accept bit. A helper states
+                           that the unit's counter of the watched algorithm equals the
+                           harness counter.
 =========================  ================================================================
 
 The slots proof together with the order proof gives decisions in
@@ -288,7 +410,16 @@ tree, with the features of its event. The ``nb_acc`` form compares every
 score with the exact sum of the bias of the event's bank and the leaves
 of each class, saturated once, and the ``nb_dec`` form compares the whole
 raw vector with the cut tests of the event's bank, and checks the early
-and output registers.
+and output registers. The walk proof's concurrent form is the same
+``nb_tree`` comparison with the serial walk.
+
+The replay form keeps a counter for every algorithm and checks the due
+vector, pass vector, word and accept bit of every early decision of
+``nb_dec``, live or replayed, errored or not. Its counters take the raw
+result from ``raw_o``, which the select form checks, and follow the
+unit's order of an event and a register write: an event takes the
+prescale of the cycle after its scores, and a clear in that cycle wins
+over its update.
 
 ``formal/sva.sh`` builds five benches with the assertions bound in, each
 with its C++ at ``-O0`` unless its ``copt`` file asks for more, and runs
@@ -300,9 +431,10 @@ Bench           Tests
 ``unit/tree``   ``full_rate``, ``gaps``, ``banks``, ``write_inactive``,
                 ``equal``
 ``unit/acc``    ``directed``, ``random``, ``banks``, ``bank_write``
-``unit/dec``    ``banks``, ``bank_write``, ``random``, ``delay_0``,
-                ``delay_1``, ``delay_37``, ``delay_63``, ``delay_sweep``,
-                ``reset``
+``unit/dec``    ``banks``, ``playback``, ``errored``, ``prescale_edges``,
+                ``prescale_write``, ``mask_veto``, ``bank_write``,
+                ``random``, ``delay_0``, ``delay_1``, ``delay_37``,
+                ``delay_63``, ``delay_sweep``, ``reset``
 ``top``         ``uc2``, ``commit_traffic``, ``commit_resync``
 ``top_twr``     ``uc2``, ``commit_resync``
 ==============  ==========================================================
@@ -325,23 +457,15 @@ Limits
 * The core proofs cut the link alignment data and the whole datapath, so
   they say nothing about payloads, features, scores or replayed data.
 * The epoch proof runs at 4 trees, the fold proofs at 4 and 8, the leaf
-  proof at 8 and the select proofs of ``nb_tree`` and ``nb_acc`` at 4.
-  The bank select of the engine stages is proved in the tree harness, not
-  in the core harness.
-* The ``nb_tree`` select proof compares the unit with a copy of the same
-  RTL, so it shows that no stage reads the other bank but not that the
-  comparisons, the phase selection or the leaf select are right. The leaf
-  proof covers the phase selection and the bus path of the leaf and class
-  fields. The bus path of the other fields (the low row and the rest of
-  the high row), the gather and node selects, the rule that a node sends
-  ``x <= threshold`` left and the leaf select are checked only in
-  simulation, by the decode and bank assertions and against the serial
-  walk.
-* The ``nb_acc`` proof runs at 4 trees, where the carry-save tree has one
-  input. The same proof with ``NUM_TREES`` = 16, where the tree has two
-  levels of full adders, passed when run once by hand in 220 s on the
-  loaded machine, and is left out of ``make formal`` for its run time.
-  The unit bench and the concurrent form check the sums at 128 trees.
-* Replayed events are not part of any proof. ``nb_dec`` selects the
-  captured due vector for them, and the prescale counters, the word and
-  the accept bit are checked only in simulation.
+  proof at 8, the walk and select proofs of ``nb_tree`` at 4 and the
+  ``nb_acc`` proof at 4 and 16. The bank select of the engine stages is
+  proved in the tree harness, not in the core harness. The ``nb_acc``
+  score at 128 trees rests on the argument given above.
+* The walk proof gives each bank one fixed model, so a row written twice
+  carries the same contents both times. That a row is never written while
+  an event of its bank is in the engine is the tree row check of the
+  epoch proof, not part of the walk proof.
+* The replay proof covers ``nb_dec`` alone. The capture of the due vector
+  in the spy ring, its read at playback and its hand-over to ``nb_dec``
+  are checked only in simulation, by the playback tests of the top-level
+  testbench.

@@ -20,6 +20,52 @@ package nb_formal_pkg;
     return leaf_t'(record.leaf[index]);
   endfunction
 
+  // steps of the same walk on a record taken apart at the bit positions of the interface
+  // specification, without the package's record layout
+  localparam int unsigned RecordBits = 1024;
+  localparam int unsigned SelectBase = 48;
+  localparam int unsigned ThresholdBase = 141;
+  localparam int unsigned LeafBase = 637;
+  localparam int unsigned ClassBase = 1021;
+
+  typedef logic [RecordBits-1:0] record_bits_t;
+
+  typedef logic [30:0] decisions_t;
+  typedef logic [LeafIndexWidth-1:0] leaf_index_t;
+
+  // the gathered features x[g]
+  function automatic feature_t [7:0] record_gather(record_bits_t record, feature_vec_t features);
+    feature_t [7:0] x;
+    for (int g = 0; g < 8; g++) begin
+      x[g] = features[record[6*g+:6]];
+    end
+    return x;
+  endfunction
+
+  // five levels from the root, each choosing the child its node names
+  function automatic leaf_index_t decision_walk(decisions_t left);
+    leaf_index_t       path;
+    logic        [4:0] node;
+    path = '0;
+    for (int level = 0; level < 5; level++) begin
+      node = 5'((1 << level) - 1) + path;
+      path = {path[LeafIndexWidth-2:0], !left[node]};
+    end
+    return path;
+  endfunction
+
+  function automatic leaf_t record_leaf(record_bits_t record, leaf_index_t path);
+    logic [11:0] leaf[32];
+    for (int m = 0; m < 32; m++) begin
+      leaf[m] = record[LeafBase+12*m+:12];
+    end
+    return leaf_t'(leaf[path]);
+  endfunction
+
+  function automatic class_t record_class(record_bits_t record);
+    return class_t'(record[ClassBase+:2]);
+  endfunction
+
   // exact sum saturated once to the score range
   function automatic score_t saturate(int signed sum);
     if (sum > ScoreMax) begin

@@ -634,6 +634,124 @@ module nb_dec_select_sva
 
 endmodule
 
+// due vector, prescale counters, word and accept of live and replayed events, bound into nb_dec
+// The counters follow the unit's order of a register write and an event, which the
+// specification leaves free: an event takes the prescale of the cycle after its scores, and a
+// clear in that cycle wins over its update.
+module nb_dec_replay_sva
+  import nb_pkg::*;
+(
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        score_valid_i,
+    input tag_t                                        score_tag_i,
+    input logic      [NumAlgos-1:0][PrescaleWidth-1:0] prescale_i,
+    input logic      [NumAlgos-1:0]                    prescale_clear_i,
+    input logic                                        counter_clear_i,
+    input algo_vec_t                                   mask_i,
+    input algo_vec_t                                   veto_i,
+    input algo_vec_t                                   default_word_i,
+    input logic                                        default_accept_i,
+    input algo_vec_t                                   pb_due_i,
+    input decision_t                                   early_o,
+    input algo_vec_t                                   due_o,
+    input algo_vec_t                                   raw_o,
+    input algo_vec_t                                   pass_o
+);
+
+  typedef logic [PrescaleWidth-1:0] count_t;
+
+  // the event in the cut stage
+  logic      cut_valid_q;
+  logic      cut_errored_q;
+  logic      cut_playback_q;
+  algo_vec_t cut_stored_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+    end else begin
+      cut_valid_q <= score_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cut_errored_q    <= score_tag_i.cause != '0;
+    cut_playback_q   <= score_tag_i.playback;
+    cut_stored_due_q <= pb_due_i;
+  end
+
+  // counters, advanced by live unerrored events on their raw result, which shows at raw_o a
+  // cycle after the update, so the count of the current cycle is formed from the last one
+  count_t    count_q    [NumAlgos];
+  count_t    count      [NumAlgos];
+  algo_vec_t due_live;
+  algo_vec_t due_live_q;
+  logic      update_q;
+  algo_vec_t clear_q;
+
+  always_comb begin
+    for (int a = 0; a < NumAlgos; a++) begin
+      if (clear_q[a]) begin
+        count[a] = '0;
+      end else if (update_q && raw_o[a]) begin
+        count[a] = due_live_q[a] ? '0 : count_q[a] + 1'b1;
+      end else begin
+        count[a] = count_q[a];
+      end
+      due_live[a] = (prescale_i[a] != '0) && ({1'b0, count[a]} >= ({1'b0, prescale_i[a]} - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= 1'b0;
+      clear_q  <= '0;
+      for (int a = 0; a < NumAlgos; a++) begin
+        count_q[a] <= '0;
+      end
+    end else begin
+      update_q <= cut_valid_q && !cut_errored_q && !cut_playback_q;
+      clear_q  <= prescale_clear_i | {NumAlgos{counter_clear_i}};
+      for (int a = 0; a < NumAlgos; a++) begin
+        count_q[a] <= count[a];
+      end
+    end
+  end
+
+  // due vector and registers of the event in the cut stage
+  algo_vec_t due_expected_q;
+  algo_vec_t mask_q;
+  algo_vec_t veto_q;
+  algo_vec_t default_word_q;
+  logic      default_accept_q;
+  logic      errored_q;
+
+  always_ff @(posedge clk_i) begin
+    due_live_q       <= due_live;
+    due_expected_q   <= cut_playback_q ? cut_stored_due_q : due_live;
+    mask_q           <= mask_i;
+    veto_q           <= veto_i;
+    default_word_q   <= default_word_i;
+    default_accept_q <= default_accept_i;
+    errored_q        <= cut_errored_q;
+  end
+
+  algo_vec_t word_expected;
+  logic      accept_expected;
+
+  assign word_expected   = raw_o & due_o & ~mask_q;
+  assign accept_expected = |(word_expected & ~veto_q) && !(|(raw_o & veto_q & ~mask_q));
+
+  `NB_ASSERT(DueFromCounterOrStore, early_o.valid |-> due_o == due_expected_q)
+  `NB_ASSERT(PassIsRawAndDue, early_o.valid |-> pass_o == (raw_o & due_o))
+  `NB_ASSERT(WordFromDue,
+             early_o.valid |-> early_o.word == (errored_q ? default_word_q : word_expected))
+  `NB_ASSERT(AcceptFromWord,
+             early_o.valid |-> early_o.accept == (errored_q ? default_accept_q : accept_expected))
+
+endmodule
+
 bind nb_core nb_core_sva #(
     .Build(Build)
 ) u_core_sva (
@@ -827,6 +945,25 @@ bind nb_dec nb_dec_select_sva u_select_sva (
     .early_o,
     .raw_o,
     .dec_o
+);
+
+bind nb_dec nb_dec_replay_sva u_replay_sva (
+    .clk_i,
+    .rst_ni,
+    .score_valid_i,
+    .score_tag_i,
+    .prescale_i,
+    .prescale_clear_i,
+    .counter_clear_i,
+    .mask_i,
+    .veto_i,
+    .default_word_i,
+    .default_accept_i,
+    .pb_due_i,
+    .early_o,
+    .due_o,
+    .raw_o,
+    .pass_o
 );
 
 // verilator lint_on UNUSEDSIGNAL

@@ -4,12 +4,13 @@ module nb_tree_fv
     parameter  int unsigned NumTrees   = 8,
     localparam int unsigned NumEngines = NumTrees / SlotCycles
 ) (
-    input logic         rst_in,
-    input logic         fv_valid_in,
-    input feature_vec_t fv_in,
-    input tag_t         fv_tag_in,
-    input model_wr_t    model_wr_in,
-    input bank_t        watch_bank_in
+    input logic                                        rst_in,
+    input logic                                        fv_valid_in,
+    input feature_vec_t                                fv_in,
+    input tag_t                                        fv_tag_in,
+    input model_wr_t                                   model_wr_in,
+    input bank_t                                       watch_bank_in,
+    input row_data_t    [NumBanks-1:0][2*NumTrees-1:0] model_in
 );
 
   // one clock edge every two solver steps
@@ -196,6 +197,251 @@ module nb_tree_fv
   always_ff @(posedge clk) begin
     tag_q <= {tag_q[Window-2:1], fv_tag};
   end
+
+`ifdef FV_TREE_WALK
+  // fixed but free model contents, chosen in the first cycle, which the bus carries for every
+  // tree row of a bank
+  localparam int unsigned NumRows = 2 * NumTrees;
+
+  row_data_t [NumBanks-1:0][NumRows-1:0] model_q;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      model_q <= model_in;
+    end
+  end
+
+  always_comb begin
+    if (model_wr.valid && (model_wr.row < row_addr_t'(NumRows))) begin
+      assume_row_contents : assume (model_wr.data == model_q[model_wr.bank][model_wr.row]);
+    end
+  end
+
+  // rows seen on the bus, and in the bank flops one cycle later
+  logic [NumBanks-1:0][NumRows-1:0] seen_q;
+  logic [NumBanks-1:0][NumRows-1:0] stored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q   <= '0;
+      stored_q <= '0;
+    end else begin
+      stored_q <= seen_q;
+      if (model_wr.valid && (model_wr.row < row_addr_t'(NumRows))) begin
+        seen_q[model_wr.bank][model_wr.row] <= 1'b1;
+      end
+    end
+  end
+
+  // features and written rows of each event, from the cycle it entered
+  feature_vec_t [Window-1:1] features_q;
+  logic [Window-1:1][NumBanks-1:0][NumRows-1:0] ready_q;
+
+  always_ff @(posedge clk) begin
+    features_q <= {features_q[Window-2:1], fv};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= {ready_q[Window-2:1], seen_q};
+    end
+  end
+
+  // Each engine is checked at every fold stage against the event that entered the given number
+  // of cycles before it and the tree of its phase. Stage 1 is the fanout register, 2 the gather,
+  // 3 the node select, 4 the compare and 5 the leaf at the outputs. The walk itself is taken in
+  // registered steps beside the stages (gather, node select, compare, then the five levels from
+  // the root), so that every comparison with the unit is local to one stage.
+  localparam int unsigned NumStages = Depth;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_walk
+    logic                        [NumStages:1] found;
+    phase_t                      [NumStages:1] phase;
+    bank_t                       [NumStages:1] bank;
+    logic                        [NumStages:1] ready;
+    nb_formal_pkg::record_bits_t [NumStages:1] record;
+    feature_vec_t                              features;
+
+    for (genvar s = 1; s <= NumStages; s++) begin : g_event
+      logic        [NumBanks-1:0][NumRows-1:0] ready_rows;
+      int unsigned                             tree;
+
+      always_comb begin
+        found[s]   = 1'b0;
+        phase[s]   = '0;
+        bank[s]    = tag_q[s].bank;
+        ready_rows = ready_q[s];
+        for (int p = 0; p < SlotCycles; p++) begin
+          if (accept_q[s+p]) begin
+            found[s]   = 1'b1;
+            phase[s]   = phase_t'(p);
+            bank[s]    = tag_q[s+p].bank;
+            ready_rows = ready_q[s+p];
+          end
+        end
+        tree      = 32'(phase[s]) * NumEngines + e;
+        ready[s]  = found[s] && ready_rows[bank[s]][2*tree] && ready_rows[bank[s]][2*tree+1];
+        record[s] = {model_q[bank[s]][2*tree+1], model_q[bank[s]][2*tree]};
+      end
+    end
+
+    // the event's features at the fanout stage
+    always_comb begin
+      features = features_q[1];
+      for (int p = 0; p < SlotCycles; p++) begin
+        if (accept_q[1+p]) begin
+          features = features_q[1+p];
+        end
+      end
+    end
+
+    // walk, one step per stage
+    feature_t                  [GatherWidth-1:0] gathered_q;
+    feature_t                  [   NumNodes-1:0] node_x;
+    feature_t                  [   NumNodes-1:0] node_x_q;
+    nb_formal_pkg::decisions_t                   left;
+    nb_formal_pkg::decisions_t                   left_q;
+    leaf_t                                       leaf_q;
+    class_t                                      class_q;
+
+    always_comb begin
+      for (int n = 0; n < NumNodes; n++) begin
+        node_x[n] = gathered_q[record[2][nb_formal_pkg::SelectBase+3*n+:3]];
+        left[n]   = node_x_q[n] <= record[3][nb_formal_pkg::ThresholdBase+16*n+:16];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      gathered_q <= nb_formal_pkg::record_gather(record[1], features);
+      node_x_q   <= node_x;
+      left_q     <= left;
+      leaf_q     <= nb_formal_pkg::record_leaf(record[4], nb_formal_pkg::decision_walk(left_q));
+      class_q    <= nb_formal_pkg::record_class(record[4]);
+    end
+
+    always_comb begin
+      if (rst_n && ready[NumStages]) begin
+        walk_valid :
+        assert (leaf_valid && (leaf_phase == phase[NumStages])
+            && (leaf_tag.bank == bank[NumStages]));
+        walk_leaf : assert (leaf[e] == leaf_q);
+        walk_class : assert (leaf_class[e] == class_q);
+      end
+    end
+
+    // induction helpers: every stage holds the valid, phase and bank of its event, and the
+    // data of the walk step beside it
+    `define FV_ENGINE u_tree.g_engine[e].u_engine
+
+    logic   [NumStages:1] stage_valid;
+    phase_t [NumStages:1] stage_phase;
+    bank_t  [NumStages:1] stage_bank;
+
+    assign stage_valid = {
+      `FV_ENGINE.leaf_valid_o,
+      `FV_ENGINE.compare_valid_q,
+      `FV_ENGINE.u_fsel.node_valid_q,
+      `FV_ENGINE.u_fsel.gather_valid_q,
+      `FV_ENGINE.u_fsel.fanout_valid_q
+    };
+    assign stage_phase = {
+      `FV_ENGINE.leaf_phase_o,
+      `FV_ENGINE.compare_phase_q,
+      `FV_ENGINE.u_fsel.node_phase_q,
+      `FV_ENGINE.u_fsel.gather_phase_q,
+      `FV_ENGINE.u_fsel.fanout_phase_q
+    };
+    assign stage_bank = {
+      `FV_ENGINE.leaf_bank_o,
+      `FV_ENGINE.compare_bank_q,
+      `FV_ENGINE.u_fsel.node_bank_q,
+      `FV_ENGINE.u_fsel.gather_bank_q,
+      `FV_ENGINE.u_fsel.fanout_bank_q
+    };
+
+    always_comb begin
+      if (rst_n) begin
+        helper_stage_valid : assert (stage_valid == found);
+        helper_tag_valid : assert (u_tree.stage_valid_q == found);
+        for (int s = 1; s <= NumStages; s++) begin
+          if (found[s]) begin
+            assert ((stage_phase[s] == phase[s]) && (stage_bank[s] == bank[s]));
+            assert ((u_tree.stage_phase_q[s-1] == phase[s])
+                && (u_tree.stage_tag_q[s-1].bank == bank[s]));
+          end
+        end
+        if (found[1]) begin
+          helper_features : assert (`FV_ENGINE.u_fsel.feature_q == features);
+        end
+        if (ready[2]) begin
+          helper_gather : assert (`FV_ENGINE.u_fsel.gather_q == gathered_q);
+        end
+        if (ready[3]) begin
+          helper_node : assert (`FV_ENGINE.u_fsel.node_x_q == node_x_q);
+        end
+        if (ready[4]) begin
+          helper_compare : assert (`FV_ENGINE.go_left_q == left_q);
+        end
+      end
+    end
+
+    `undef FV_ENGINE
+
+    // induction helpers: the bank flops hold the rows seen, and the row register holds the row
+    // on its way to them
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      for (genvar p = 0; p < SlotCycles; p++) begin : g_tree
+        localparam int unsigned Tree = p * NumEngines + e;
+
+        always_comb begin
+          if (rst_n) begin
+            if (stored_q[b][2*Tree]) begin
+              helper_low :
+              assert (
+                  u_tree.g_engine[e].u_engine.u_bank.g_bank[b].g_tree[p].low_q
+                  == model_q[b][2*Tree]);
+            end
+            if (stored_q[b][2*Tree+1]) begin
+              helper_high :
+              assert (
+                  u_tree.g_engine[e].u_engine.u_bank.g_bank[b].g_tree[p].high_q
+                  == model_q[b][2*Tree+1][RowWidth-2:0]);
+            end
+            if (seen_q[b][2*Tree] && !stored_q[b][2*Tree]) begin
+              helper_low_pending : assert (u_tree.low_en_q[e][b][p]);
+            end
+            if (seen_q[b][2*Tree+1] && !stored_q[b][2*Tree+1]) begin
+              helper_high_pending : assert (u_tree.high_en_q[e][b][p]);
+            end
+            if (u_tree.low_en_q[e][b][p]) begin
+              helper_low_row : assert (u_tree.row_data_q == model_q[b][2*Tree]);
+            end
+            if (u_tree.high_en_q[e][b][p]) begin
+              helper_high_row : assert (u_tree.row_data_q == model_q[b][2*Tree+1]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // rows ready for an event in flight are in the bank flops
+  always_comb begin
+    walk_started : assert (started_q || !rst_n);
+    if (rst_n) begin
+      helper_recent : assert (recent_q == accept_q[SlotCycles-1:1]);
+      for (int k = 1; k + SlotCycles - 1 < Window; k++) begin
+        assert ((accept_q[k+:SlotCycles] & (accept_q[k+:SlotCycles] - 1'b1)) == '0);
+      end
+      helper_stored_seen : assert ((stored_q & ~seen_q) == '0);
+      for (int k = 1; k < Window; k++) begin
+        assert ((ready_q[k] & ~stored_q) == '0);
+      end
+    end
+  end
+`endif
 
 `ifdef FV_TREE_SELECT
   // A copy of the unit is given only bank 0 events, and its bank 0 holds what the watched bank

@@ -27,7 +27,11 @@ proofs=(
   "nb_tree fold_8 abc-pdr unbounded"
   "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"
   "nb_tree select_4 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_tree walk_4 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_datapath replay smtbmc-bitwuzla k-induction,depth=5"
   "nb_datapath dec smtbmc-bitwuzla k-induction,depth=4"
+  "nb_datapath acc_obj_16 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_datapath acc_twr_16 smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_obj smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_twr smtbmc-bitwuzla k-induction,depth=4"
 )

@@ -1,0 +1,293 @@
+module nb_dec_replay_fv
+  import nb_pkg::*;
+(
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
+    input logic                                                 score_valid_i,
+    input score_vec_t                                           score_i,
+    input tag_t                                                 score_tag_i,
+    input model_wr_t                                            model_wr_i,
+    input logic       [        NumAlgos-1:0][PrescaleWidth-1:0] prescale_i,
+    input logic       [        NumAlgos-1:0]                    prescale_clear_i,
+    input logic                                                 counter_clear_i,
+    input algo_vec_t                                            mask_i,
+    input algo_vec_t                                            veto_i,
+    input algo_vec_t                                            default_word_i,
+    input logic                                                 default_accept_i,
+    input logic       [   OutDelayWidth-1:0]                    out_delay_i,
+    input logic                                                 pb_due_valid_i,
+    input algo_vec_t                                            pb_due_i,
+    input logic       [$clog2(NumAlgos)-1:0]                    watch_algo_i
+);
+
+  localparam int unsigned AlgoWidth = $clog2(NumAlgos);
+  localparam int unsigned SlotIndexWidth = $clog2(CutsPerRow);
+
+  typedef logic [PrescaleWidth-1:0] count_t;
+
+  decision_t early;
+  algo_vec_t due;
+  algo_vec_t raw;
+  algo_vec_t pass;
+  decision_t dec;
+
+  nb_dec u_dec (
+      .clk_i,
+      .rst_ni,
+      .score_valid_i,
+      .score_i,
+      .score_tag_i,
+      .model_wr_i,
+      .prescale_i,
+      .prescale_clear_i,
+      .counter_clear_i,
+      .mask_i,
+      .veto_i,
+      .default_word_i,
+      .default_accept_i,
+      .out_delay_i,
+      .pb_due_valid_i,
+      .pb_due_i,
+      .early_o(early),
+      .due_o  (due),
+      .raw_o  (raw),
+      .pass_o (pass),
+      .dec_o  (dec)
+  );
+
+  // reset first, and the watched algorithm fixed from the start
+  logic                 started_q = 1'b0;
+  logic [AlgoWidth-1:0] watch_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    if (!started_q) begin
+      watch_q <= watch_algo_i;
+    end
+  end
+
+  // event inputs as the pipeline delivers them
+  logic errored;
+  logic live;
+
+  assign errored = score_tag_i.cause != '0;
+
+  always_comb begin
+    if (!started_q) begin
+      assume_reset_first : assume (!rst_ni);
+    end
+    assume_due_with_replay : assume (pb_due_valid_i == (score_valid_i && score_tag_i.playback));
+    if (score_valid_i) begin
+      assume_tag_valid : assume (score_tag_i.valid);
+      assume_bank_epoch : assume (score_tag_i.bank == score_tag_i.epoch[0]);
+    end
+  end
+
+  // cut definitions of the watched algorithm in both banks, taken apart at the bit positions of
+  // the specification
+  row_addr_t                    watch_row;
+  logic      [CutSlotWidth-1:0] watch_slot;
+  logic      [    NumBanks-1:0] cut_written_q;
+  logic      [CutSlotWidth-1:0] cut_q         [NumBanks];
+
+  assign watch_row  = row_addr_t'(RowCutBase) + row_addr_t'(watch_q >> SlotIndexWidth);
+  assign watch_slot = model_wr_i.data[CutSlotWidth*watch_q[SlotIndexWidth-1:0]+:CutSlotWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_written_q <= '0;
+    end else if (model_wr_i.valid && (model_wr_i.row == watch_row)) begin
+      cut_written_q[model_wr_i.bank] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (model_wr_i.valid && (model_wr_i.row == watch_row)) begin
+      cut_q[model_wr_i.bank] <= watch_slot;
+    end
+  end
+
+  // an unerrored event reads a bank that a commit has written
+  always_comb begin
+    if (rst_ni && score_valid_i && !errored) begin
+      assume_bank_written : assume (cut_written_q[score_tag_i.bank]);
+    end
+  end
+
+  function automatic logic cut_met(logic [ScoreWidth-1:0] cut, logic [ClassWidth-1:0] class_index,
+                                   score_vec_t score);
+    return $signed(score[class_index]) >= $signed(cut);
+  endfunction
+
+  logic [CutSlotWidth-1:0] event_cut;
+  logic                    raw_expected;
+
+  assign event_cut = cut_q[score_tag_i.bank];
+  assign raw_expected = cut_met(
+      event_cut[17:0], event_cut[19:18], score_i
+  ) && (!event_cut[40] || cut_met(
+      event_cut[37:20], event_cut[39:38], score_i
+  ));
+
+  // Registers hold from the cycle of an event's scores to the cycle after, and no counter is
+  // cleared in either, because the order of a register write and an event in flight is free.
+  logic cut_stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_stage_q <= 1'b0;
+    end else begin
+      cut_stage_q <= score_valid_i;
+    end
+  end
+
+  logic      [PrescaleWidth-1:0] prescale_prev_q;
+  algo_vec_t                     mask_prev_q;
+  algo_vec_t                     veto_prev_q;
+  algo_vec_t                     default_word_prev_q;
+  logic                          default_accept_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    prescale_prev_q       <= prescale_i[watch_q];
+    mask_prev_q           <= mask_i;
+    veto_prev_q           <= veto_i;
+    default_word_prev_q   <= default_word_i;
+    default_accept_prev_q <= default_accept_i;
+  end
+
+  always_comb begin
+    if (rst_ni && (score_valid_i || cut_stage_q)) begin
+      assume_no_clear : assume (!counter_clear_i && !prescale_clear_i[watch_q]);
+    end
+    if (rst_ni && cut_stage_q) begin
+      assume_registers_held :
+      assume ((prescale_i[watch_q] == prescale_prev_q)
+          && (mask_i == mask_prev_q) && (veto_i == veto_prev_q)
+          && (default_word_i == default_word_prev_q)
+          && (default_accept_i == default_accept_prev_q));
+    end
+  end
+
+  // the event from its scores to its early decision
+  typedef struct packed {
+    logic      valid;
+    logic      errored;
+    logic      playback;
+    logic      known;
+    logic      raw;
+    algo_vec_t stored_due;
+    algo_vec_t mask;
+    algo_vec_t veto;
+    algo_vec_t default_word;
+    logic      default_accept;
+  } event_t;
+
+  event_t arrive;
+  event_t cut_event_q;
+  event_t early_event_q;
+
+  always_comb begin
+    arrive                = '0;
+    arrive.valid          = score_valid_i;
+    arrive.errored        = errored;
+    arrive.playback       = score_tag_i.playback;
+    arrive.known          = cut_written_q[score_tag_i.bank];
+    arrive.raw            = raw_expected;
+    arrive.stored_due     = pb_due_i;
+    arrive.mask           = mask_i;
+    arrive.veto           = veto_i;
+    arrive.default_word   = default_word_i;
+    arrive.default_accept = default_accept_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_event_q   <= '0;
+      early_event_q <= '0;
+    end else begin
+      cut_event_q   <= arrive;
+      early_event_q <= cut_event_q;
+    end
+  end
+
+  // prescale counter of the watched algorithm, advanced by live unerrored events only
+  count_t                   count_q;
+  logic   [PrescaleWidth:0] pass_point;
+  logic                     due_expected;
+  logic                     due_expected_q;
+
+  assign pass_point = {1'b0, prescale_i[watch_q]} - 1'b1;
+  assign due_expected = (prescale_i[watch_q] != '0) && ({1'b0, count_q} >= pass_point);
+
+  assign live = cut_event_q.valid && !cut_event_q.errored && !cut_event_q.playback;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (counter_clear_i || prescale_clear_i[watch_q]) begin
+      count_q <= '0;
+    end else if (live && cut_event_q.raw) begin
+      count_q <= due_expected ? '0 : count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    due_expected_q <= due_expected;
+  end
+
+  // early decision of each event
+  event_t    checked;
+  logic      due_watched;
+  algo_vec_t word_expected;
+  logic      veto_expected;
+  logic      accept_expected;
+
+  assign checked         = early_event_q;
+  assign due_watched     = checked.playback ? checked.stored_due[watch_q] : due_expected_q;
+  assign word_expected   = raw & due & ~checked.mask;
+  assign veto_expected   = |(raw & checked.veto & ~checked.mask);
+  assign accept_expected = |(word_expected & ~checked.veto) && !veto_expected;
+
+  always_comb begin
+    if (rst_ni && checked.valid) begin
+      replay_early_valid : assert (early.valid);
+      replay_flags :
+      assert ((early.error == checked.errored) && (early.playback == checked.playback));
+      if (checked.known) begin
+        replay_raw : assert (raw[watch_q] == checked.raw);
+      end
+      if (checked.playback) begin
+        replay_due_stored : assert (due == checked.stored_due);
+      end else begin
+        replay_due_live : assert (due[watch_q] == due_expected_q);
+      end
+      replay_pass : assert (pass == (raw & due));
+      if (checked.errored) begin
+        replay_default :
+        assert ((early.word == checked.default_word) && (early.accept == checked.default_accept));
+      end else begin
+        replay_word_watched :
+        assert (early.word[watch_q] == (checked.raw && due_watched && !checked.mask[watch_q]));
+        replay_word : assert (early.word == word_expected);
+        replay_accept : assert (early.accept == accept_expected);
+      end
+    end
+  end
+
+  // induction helpers: the unit's counter and cuts follow the harness
+  always_comb begin
+    if (rst_ni) begin
+      helper_count : assert (u_dec.count_q[watch_q] == count_q);
+      for (int b = 0; b < NumBanks; b++) begin
+        if (cut_written_q[b]) begin
+          assert ((u_dec.cut_a_q[b][watch_q] == cut_q[b][17:0])
+              && (u_dec.class_a_q[b][watch_q] == cut_q[b][19:18])
+              && (u_dec.cut_b_q[b][watch_q] == cut_q[b][37:20])
+              && (u_dec.class_b_q[b][watch_q] == cut_q[b][39:38])
+              && (u_dec.use_b_q[b][watch_q] == cut_q[b][40]));
+        end
+      end
+    end
+  end
+
+endmodule
