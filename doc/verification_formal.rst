@@ -4,25 +4,27 @@ Formal verification
 Fixed latency and order, epoch and bank binding, the fold sequence, the
 slot numbering and the output delay are proved with SymbiYosys at small
 sizes, and so are the leaves of ``nb_tree`` against a walk of the tree
-record, the bank selection of ``nb_tree``, ``nb_acc`` and ``nb_dec``, the
-exact and saturating score of ``nb_acc``, the cut tests, prescales, word
-and accept of ``nb_dec`` for live and replayed events, and its output
-register. The proofs read the RTL through
-``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions
-of the units are left out and the harnesses carry their own immediate
-checks. The one exception is the delay proof of the register-file
-wrapper's simulation model, described below.
+record, the bank selection of ``nb_tree``, ``nb_acc`` and ``nb_dec``,
+the exact and saturating score of ``nb_acc``, the cut tests, prescales,
+word and accept of ``nb_dec`` for live and replayed events, and its
+output register. The proofs read the RTL through ``read_slang`` with
+``SYNTHESIS`` defined, so the concurrent assertions of the units are
+left out and the harnesses carry their own immediate checks. The one
+exception is the delay proof of the register-file wrapper's simulation
+model, described below.
 
 ``make formal`` runs ``formal/run.sh``. It runs every proof,
 ``FORMAL_JOBS`` at a time (all cores by default), each with a limit of
-1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of the
-properties in Verilator through ``formal/sva.sh``, which builds and runs
-``FORMAL_JOBS`` at a time as well. It prints one line per proof and one
-for the simulation runs, and fails unless all of them pass. A proof that fails,
-times out or ends undecided counts as a failure, and so does a reach task
-that does not find its trace. The limit is twice the longest time seen on a
-loaded machine (``nb_core:epoch_obj``, 543 s beside a layout and other
-builds), because every proof shares the cores with the others.
+1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of
+the properties in Verilator through ``formal/sva.sh``, which builds and
+runs ``FORMAL_JOBS`` at a time as well. It prints one line per proof and
+one for the simulation runs, and fails unless all of them pass. A proof
+that fails, times out or ends undecided counts as a failure, and so does
+a reach task that does not find its trace. The limit was set at twice
+the longest time then seen on a loaded machine (``nb_core:epoch_obj``,
+543 s), because every proof shares the cores with the others. In the run
+of the results table below, at a load average near 30, the longest proof
+took 942 s, so a more heavily loaded machine can reach the limit.
 
 Harnesses
 ---------
@@ -145,6 +147,13 @@ proof shows for the core. The ``nb_dec`` reference takes every write at
 the same edge as the unit and needs no such rule, and neither does the
 ``nb_tree`` copy, whose bank follows the unit's in every cycle.
 
+The ``nb_dec`` proof also shows that the early record is the decision of
+the cycle before and that the output register holds the delay line's
+record of the cycle before. With the delay proof, which covers the line
+together with the early register as the record at distance 1, a decision
+with ``OUT_DELAY`` = d leaves ``dec_o`` exactly d cycles after ``early_o``
+with the same fields.
+
 Tree walk
 ---------
 
@@ -172,9 +181,10 @@ stages, which keeps every comparison with the unit local to one stage.
 The proof covers the bus decode and the row register, the path of every
 record field into the bank flops, the gather, the node selects, the rule
 that ``x <= threshold`` goes left, the leaf select, and the phase and bank
-selection of every stage. It runs at 4 trees, with one engine. The
-mapping of trees to engines at more than one engine rests on the leaf
-proof at 8 trees.
+selection of every stage. It runs at 4 trees, with one engine, because
+the same proof at 8 trees did not end within 15 minutes. The mapping of
+trees to engines at more than one engine rests on the leaf proof at 8
+trees.
 
 Replayed events
 ---------------
@@ -237,13 +247,6 @@ minutes. The proof holds at 128 trees by the following argument.
 
 The ``nb_acc`` unit bench and the concurrent form check the scores at
 128 trees in simulation.
-
-The ``nb_dec`` proof also shows that the early record is the decision of
-the cycle before and that the output register holds the delay line's
-record of the cycle before. With the delay proof, which covers the line
-together with the early register as the record at distance 1, a decision
-with ``OUT_DELAY`` = d leaves ``dec_o`` exactly d cycles after ``early_o``
-with the same fields.
 
 Core checks
 -----------
@@ -344,44 +347,66 @@ its output register.
 Results
 -------
 
-Measured with ``make formal``, two proofs at a time, on an 8-core machine
-shared with other jobs, with a load average of 20 to 30 during the run.
+Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) on an
+8-core machine shared with other builds and a layout run, with a load
+average of 27 to 31 throughout. Every time is about 3 to 8 times what the
+same proof takes on a quiet machine (the walk proof took 107 s alone on a
+machine with a load average near 20, and the replay proof 85 s). The
+whole target took 1,205 s, set by the concurrent forms.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            212       reached
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            92        reached
-nb_core latency_obj        abc pdr          unbounded                     39        pass
-nb_core order_obj          abc pdr          unbounded                     57        pass
-nb_core epoch_obj          abc pdr          unbounded                     433       pass
-nb_core latency_twr        abc pdr          unbounded                     40        pass
-nb_core order_twr          abc pdr          unbounded                     40        pass
-nb_core epoch_twr          abc pdr          unbounded                     120       pass
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          18        pass
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          3         pass
-nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          3         pass
-nb_tree fold_4             abc pdr          unbounded                     149       pass
-nb_tree fold_8             abc pdr          unbounded                     231       pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   392       pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    102       pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          55        pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          17        pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          10        pass
-sva                        verilator        23 tests                      968       pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            869       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            401       reached
+nb_core latency_obj        abc pdr          unbounded                     142       pass
+nb_core order_obj          abc pdr          unbounded                     190       pass
+nb_core epoch_obj          abc pdr          unbounded                     876       pass
+nb_core latency_twr        abc pdr          unbounded                     110       pass
+nb_core order_twr          abc pdr          unbounded                     141       pass
+nb_core epoch_twr          abc pdr          unbounded                     302       pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          72        pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          14        pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          12        pass
+nb_tree fold_4             abc pdr          unbounded                     652       pass
+nb_tree fold_8             abc pdr          unbounded                     937       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   942       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    315       pass
+nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    813       pass
+nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          294       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          178       pass
+nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          345       pass
+nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          118       pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          77        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          42        pass
+sva                        verilator        28 tests                      1,205     pass
 =========================  ===============  ============================  ========  =======
 
 The reach tasks are bounded searches that stop at the first trace, found
 at step 78 in the object build and 71 in the tower build. The tree
 harness runs with two solver steps per clock cycle because the bank and
 fan-out registers sit behind clock gates, so the leaf proof depth of 20
-steps is 10 cycles and the select proof depth of 4 steps is 2 cycles. The leaf, slots, delay and select proofs carry
+steps is 10 cycles and the select and walk proof depths of 4 steps are 2
+cycles. The leaf, walk, slots, delay, select and replay proofs carry
 helper assertions on the internal state (the bank flops and the row
-register in front of them, the crossings ahead of the current slot, the
-write pointer, the read flag and the macro entry of one watched record,
-the stages of both tree instances, the bias, phase sums and accumulator
-of the watched event and the cut definition of the watched algorithm),
-which are proved with the rest.
+register in front of them, the stages of the engine, the crossings ahead
+of the current slot, the write pointer, the read flag and the macro entry
+of one watched record, the stages of both tree instances, the bias, phase
+sums and accumulator of the watched event, the cut definitions and the
+prescale counter of the watched algorithm), which are proved with the
+rest.
+
+Planted faults
+--------------
+
+The walk, replay and 16-tree score proofs were each run on copies of the
+RTL with one planted fault per copy, and every run failed. The replay and
+score proofs gave a counterexample from reset. The walk proof failed in
+its induction step, because its base case of 2 cycles does not reach the
+outputs, and a bounded run deep enough to reach them did not end within
+12 minutes. One of the score faults lies in a full-adder row, which
+exists only from 3 carry-save inputs on, and the proof at 4 trees passes
+with it.
 
 Concurrent forms
 ----------------
@@ -440,9 +465,8 @@ Bench           Tests
 ==============  ==========================================================
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
-message in its log. In the run of the table above all 23 tests passed, in
-968 s with the builds, which reused the object files of an earlier build.
-The proofs took about 10 minutes and the whole of ``make formal`` 1,983 s.
+message in its log. In the run of the results table all 28 tests passed,
+in 1,205 s with the builds, which started from an empty build folder.
 
 Limits
 ------
