@@ -3,24 +3,28 @@ Formal verification
 
 Fixed latency and order, epoch and bank binding, the fold sequence, the
 slot numbering and the output delay are proved with SymbiYosys at small
-sizes, and so are the bank selection of ``nb_tree``, ``nb_acc`` and
-``nb_dec``, the exact and saturating score of ``nb_acc``, the cut tests of
-``nb_dec`` and its output register. The proofs read the RTL through
-``read_slang`` with ``SYNTHESIS`` defined, so the concurrent assertions
-of the units are left out and the harnesses carry their own immediate
-checks. The one exception is the delay proof of the register-file
-wrapper's simulation model, described below.
+sizes, and so are the leaves of ``nb_tree`` against a walk of the tree
+record, the bank selection of ``nb_tree``, ``nb_acc`` and ``nb_dec``,
+the exact and saturating score of ``nb_acc``, the cut tests, prescales,
+word and accept of ``nb_dec`` for live and replayed events, and its
+output register. The proofs read the RTL through ``read_slang`` with
+``SYNTHESIS`` defined, so the concurrent assertions of the units are
+left out and the harnesses carry their own immediate checks. The one
+exception is the delay proof of the register-file wrapper's simulation
+model, described below.
 
 ``make formal`` runs ``formal/run.sh``. It runs every proof,
 ``FORMAL_JOBS`` at a time (all cores by default), each with a limit of
-1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of the
-properties in Verilator through ``formal/sva.sh``, which builds and runs
-``FORMAL_JOBS`` at a time as well. It prints one line per proof and one
-for the simulation runs, and fails unless all of them pass. A proof that fails,
-times out or ends undecided counts as a failure, and so does a reach task
-that does not find its trace. The limit is twice the longest time seen on a
-loaded machine (``nb_core:epoch_obj``, 543 s beside a layout and other
-builds), because every proof shares the cores with the others.
+1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of
+the properties in Verilator through ``formal/sva.sh``, which builds and
+runs ``FORMAL_JOBS`` at a time as well. It prints one line per proof and
+one for the simulation runs, and fails unless all of them pass. A proof
+that fails, times out or ends undecided counts as a failure, and so does
+a reach task that does not find its trace. The limit was set at twice
+the longest time then seen on a loaded machine (``nb_core:epoch_obj``,
+543 s), because every proof shares the cores with the others. In the run
+of the results table below, at a load average near 30, the longest proof
+took 942 s, so a more heavily loaded machine can reach the limit.
 
 Harnesses
 ---------
@@ -52,7 +56,11 @@ nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held. 
 nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At most
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
-                                               For the leaf proof, each model row
+                                               For the walk proof, the model is a free
+                                               constant chosen in the first cycle,
+                                               and every tree row on the bus carries
+                                               that row of that bank. For the leaf
+                                               proof, each model row
                                                ``2t+1`` written to bank ``b`` carries
                                                leaves equal to ``2t + b + 1`` and class
                                                tag ``(t + b) mod 4``, and the node
@@ -61,7 +69,7 @@ nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At
                                                copy of ``nb_tree`` holds the watched
                                                bank's contents in its bank 0.
 nb_acc_fv         ``nb_acc``, both builds,     Reset first. Leaves arrive in phases 0
-                  ``NUM_TREES`` = 4            to 3 on consecutive cycles with one
+                  ``NUM_TREES`` = 4 and 16     to 3 on consecutive cycles with one
                                                tag, and the next event may follow at
                                                once. The bus does not write the
                                                watched bank while the watched event is
@@ -69,6 +77,16 @@ nb_acc_fv         ``nb_acc``, both builds,     Reset first. Leaves arrive in pha
 nb_dec_fv         ``nb_dec``                   Reset first. Scores, tags, registers and
                                                the model bus free. The register file
                                                macros of the delay line are cut.
+nb_dec_replay_fv  ``nb_dec``                   As ``nb_dec_fv``. The stored due vector
+                                               is given with every replayed event and
+                                               only then. An unerrored event names a
+                                               bank to which the watched algorithm's
+                                               cut row has been written. The prescale
+                                               of the watched algorithm, the mask,
+                                               veto and default registers hold from
+                                               the cycle of an event's scores to the
+                                               cycle after, and no counter clear
+                                               falls in either cycle.
 ================  ===========================  =========================================
 
 In ``nb_core_fv`` every register, commit and playback request can be
@@ -109,8 +127,8 @@ different result for some choice of contents.
   assumed to hold what the watched bank of the unit holds. Every leaf and
   class tag of an event of the watched bank must be equal in both. The
   copy is the same RTL, so this proof shows the bank selection of the
-  stages only. The phase selection and the path from the bus into the
-  bank flops rest on the leaf proof, for the leaf and class fields.
+  stages only, with contents that may change in any cycle. The walk proof
+  below checks the values against the specification.
 * ``nb_acc`` is compared with a reference in the harness, written from
   the specification. It watches one event of the watched bank, adds the
   bias last written to that bank and the leaves of the watched class over
@@ -135,6 +153,100 @@ record of the cycle before. With the delay proof, which covers the line
 together with the early register as the record at distance 1, a decision
 with ``OUT_DELAY`` = d leaves ``dec_o`` exactly d cycles after ``early_o``
 with the same fields.
+
+Tree walk
+---------
+
+The walk proof checks every leaf and class tag of ``nb_tree`` against a
+reference in the harness that is written from the tree record and
+evaluation rules of the interface specification. The model is a free
+constant with a 1024-bit record for every tree of each bank, so the two
+banks hold unrelated trees, and the bus carries the rows of that model
+whenever it writes a tree row, at any time and in any order. Events of
+both banks follow each other at the full rate of one per slot.
+
+The reference takes the record apart at the bit positions of the
+specification, not through the package's record type. For an event that
+entered in cycle c, engine e in phase p must give, in cycle c + 5 + p,
+the leaf reached by walking tree ``p E + e`` of the event's bank with the
+event's features: gather the 8 indexed features, compare ``x[select n] <=
+threshold n`` at each node, and go from the root through 5 levels to the
+left child on a true comparison. The class tag is bits 1022:1021 of the
+same record. The check applies to an event whose two rows of that tree
+were on the bus before the cycle in which it entered, because the bank
+flops have no reset. The harness takes the walk in registered steps that
+follow the event through the fanout, gather, node select and compare
+stages, which keeps every comparison with the unit local to one stage.
+
+The proof covers the bus decode and the row register, the path of every
+record field into the bank flops, the gather, the node selects, the rule
+that ``x <= threshold`` goes left, the leaf select, and the phase and bank
+selection of every stage. It runs at 4 trees, with one engine, because
+the same proof at 8 trees did not end within 15 minutes. The mapping of
+trees to engines at more than one engine rests on the leaf proof at 8
+trees.
+
+Replayed events
+---------------
+
+The replay proof checks the decision of ``nb_dec`` for live and replayed
+events against the prescale rules of the interface specification. The
+harness keeps the counter of one watched algorithm, a free constant, and
+the cut definitions of that algorithm in both banks. The counter is
+cleared by reset and by either clear input, and a live, unerrored event
+with a raw pass moves it to 0 when due and up by one otherwise. Replayed
+and errored events leave it alone. For every event the early decision
+must show:
+
+* the raw result of the watched algorithm, from the cut definition of the
+  event's bank,
+* the stored due vector on ``due_o`` for a replayed event, and for a live
+  event the due bit of the watched algorithm, ``P != 0`` and ``C >= P -
+  1``,
+* the pass vector as raw and due, and for an unerrored event the word as
+  raw, due and not masked, with the watched bit checked against the
+  reference and the whole word against ``raw_o`` and ``due_o``,
+* the accept bit from the word, the veto bits and the mask,
+* the default word and accept bit for an errored event, and its error and
+  playback bits.
+
+Because the watched algorithm is free, the raw and due bits of every
+algorithm are covered, and the checks of the word and the accept bit
+against ``raw_o`` and ``due_o`` then cover every bit. The specification
+leaves free the order of a register write and an event in flight, so the
+harness keeps the registers steady and the counters uncleared around each
+event. The spy's capture of the due vector and its delivery to ``nb_dec``
+at the core are not part of this proof.
+
+Tree count of ``nb_acc``
+------------------------
+
+The score proof runs at 4 trees, where the carry-save tree has one input,
+and at 16 trees, where it has two rows of full adders, the first with a
+passed input, and a final pair. A run at 32 trees did not end within 10 minutes, and a
+proof of the carry-save tree alone at 32 inputs did not end within 7
+minutes. The proof holds at 128 trees by the following argument.
+
+* The tree count changes only the number of carry-save inputs ``E`` and
+  the offset ``2048 NUM_TREES`` taken off each stored bias. The masking,
+  the phase sum register, the accumulate stage and the saturation are the
+  same logic at every count.
+* Every row of the carry-save tree maps three operands a, b and c to
+  ``a ^ b ^ c`` and the majority shifted left by one, which keeps their
+  sum modulo 2^17, and passes the remaining operands on. The module is
+  the same recursion at every input count, so ``sum + carry`` equals the
+  sum of its inputs modulo 2^17 for every ``E``, as the proofs at 1 and 4
+  inputs show for the rows they contain. The inputs are offset leaves of
+  at most 4095, and 32 x 4095 = 131,040 is below 2^17, so the phase sum is
+  exact at 128 trees.
+* The four phases add ``4 E 2048 = 2048 NUM_TREES``, which cancels the
+  bias offset. At 128 trees every partial total lies between -131,072 -
+  262,144 and 131,071 + 262,144, within the 20-bit accumulator, so the
+  total is exact and is saturated once as at 16 trees. The elaboration
+  checks of ``nb_acc`` state both width rules.
+
+The ``nb_acc`` unit bench and the concurrent form check the scores at
+128 trees in simulation.
 
 Core checks
 -----------
@@ -199,19 +311,32 @@ nb_tree fold               Every feature vector gives ``leaf_valid_o`` on 4 cons
 nb_tree leaf               The leaf and class of engine ``e`` in phase ``p`` of a slice of
                            bank ``b`` come from tree ``p * E + e`` of bank ``b``, with E =
                            ``NUM_TREES / 4``.
+nb_tree walk               For every event whose tree rows were written before it entered,
+                           the leaf and class of engine ``e`` in phase ``p`` leave ``5 + p``
+                           cycles after the event, with its bank, and equal the walk of tree
+                           ``p * E + e`` of that bank with the event's features. Helpers
+                           state the walk step of every stage and that the bank flops and
+                           the row register hold the rows of the model.
 nb_tree select             For every event of the watched bank, the leaf and class of every
                            engine and phase equal those of a copy of ``nb_tree`` whose bank
                            0 holds that bank's contents. Helpers state that every stage
                            holding a slice of the watched bank agrees with the copy's.
-nb_datapath acc            The score of the watched class for the watched event is the
-                           bias of its bank plus the leaves of that class, summed exactly
-                           and saturated once. In the tower build class 0 takes every
-                           leaf and the other scores are 0. Helpers state the phase sums
-                           and the accumulator at every phase.
+nb_datapath acc            At 4 and 16 trees, the score of the watched class for the
+                           watched event is the bias of its bank plus the leaves of that
+                           class, summed exactly and saturated once. In the tower build
+                           class 0 takes every leaf and the other scores are 0. Helpers
+                           state the phase sums and the accumulator at every phase.
 nb_datapath dec            The raw result of the watched algorithm for every event of the
                            watched bank is the signed cut test of that bank's definition.
                            The early register and the output register each hold the
                            record of the cycle before.
+nb_datapath replay         A replayed event shows its stored due vector, a live event the
+                           due bit of the counter of the watched algorithm, and only live
+                           unerrored events move the counter. Raw, pass, word, accept,
+                           error and playback follow the decision rules, and an errored
+                           event gives the default word and accept bit. A helper states
+                           that the unit's counter of the watched algorithm equals the
+                           harness counter.
 =========================  ================================================================
 
 The slots proof together with the order proof gives decisions in
@@ -222,44 +347,66 @@ its output register.
 Results
 -------
 
-Measured with ``make formal``, two proofs at a time, on an 8-core machine
-shared with other jobs, with a load average of 20 to 30 during the run.
+Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) on an
+8-core machine shared with other builds and a layout run, with a load
+average of 27 to 31 throughout. Every time is about 3 to 8 times what the
+same proof takes on a quiet machine (the walk proof took 107 s alone on a
+machine with a load average near 20, and the replay proof 85 s). The
+whole target took 1,205 s, set by the concurrent forms.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            212       reached
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            92        reached
-nb_core latency_obj        abc pdr          unbounded                     39        pass
-nb_core order_obj          abc pdr          unbounded                     57        pass
-nb_core epoch_obj          abc pdr          unbounded                     433       pass
-nb_core latency_twr        abc pdr          unbounded                     40        pass
-nb_core order_twr          abc pdr          unbounded                     40        pass
-nb_core epoch_twr          abc pdr          unbounded                     120       pass
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          18        pass
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          3         pass
-nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          3         pass
-nb_tree fold_4             abc pdr          unbounded                     149       pass
-nb_tree fold_8             abc pdr          unbounded                     231       pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   392       pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    102       pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          55        pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          17        pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          10        pass
-sva                        verilator        23 tests                      968       pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            869       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            401       reached
+nb_core latency_obj        abc pdr          unbounded                     142       pass
+nb_core order_obj          abc pdr          unbounded                     190       pass
+nb_core epoch_obj          abc pdr          unbounded                     876       pass
+nb_core latency_twr        abc pdr          unbounded                     110       pass
+nb_core order_twr          abc pdr          unbounded                     141       pass
+nb_core epoch_twr          abc pdr          unbounded                     302       pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          72        pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          14        pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          12        pass
+nb_tree fold_4             abc pdr          unbounded                     652       pass
+nb_tree fold_8             abc pdr          unbounded                     937       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   942       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    315       pass
+nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    813       pass
+nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          294       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          178       pass
+nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          345       pass
+nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          118       pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          77        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          42        pass
+sva                        verilator        28 tests                      1,205     pass
 =========================  ===============  ============================  ========  =======
 
 The reach tasks are bounded searches that stop at the first trace, found
 at step 78 in the object build and 71 in the tower build. The tree
 harness runs with two solver steps per clock cycle because the bank and
 fan-out registers sit behind clock gates, so the leaf proof depth of 20
-steps is 10 cycles and the select proof depth of 4 steps is 2 cycles. The leaf, slots, delay and select proofs carry
+steps is 10 cycles and the select and walk proof depths of 4 steps are 2
+cycles. The leaf, walk, slots, delay, select and replay proofs carry
 helper assertions on the internal state (the bank flops and the row
-register in front of them, the crossings ahead of the current slot, the
-write pointer, the read flag and the macro entry of one watched record,
-the stages of both tree instances, the bias, phase sums and accumulator
-of the watched event and the cut definition of the watched algorithm),
-which are proved with the rest.
+register in front of them, the stages of the engine, the crossings ahead
+of the current slot, the write pointer, the read flag and the macro entry
+of one watched record, the stages of both tree instances, the bias, phase
+sums and accumulator of the watched event, the cut definitions and the
+prescale counter of the watched algorithm), which are proved with the
+rest.
+
+Planted faults
+--------------
+
+The walk, replay and 16-tree score proofs were each run on copies of the
+RTL with one planted fault per copy, and every run failed. The replay and
+score proofs gave a counterexample from reset. The walk proof failed in
+its induction step, because its base case of 2 cycles does not reach the
+outputs, and a bounded run deep enough to reach them did not end within
+12 minutes. One of the score faults lies in a full-adder row, which
+exists only from 3 carry-save inputs on, and the proof at 4 trees passes
+with it.
 
 Concurrent forms
 ----------------
@@ -288,7 +435,16 @@ tree, with the features of its event. The ``nb_acc`` form compares every
 score with the exact sum of the bias of the event's bank and the leaves
 of each class, saturated once, and the ``nb_dec`` form compares the whole
 raw vector with the cut tests of the event's bank, and checks the early
-and output registers.
+and output registers. The walk proof's concurrent form is the same
+``nb_tree`` comparison with the serial walk.
+
+The replay form keeps a counter for every algorithm and checks the due
+vector, pass vector, word and accept bit of every early decision of
+``nb_dec``, live or replayed, errored or not. Its counters take the raw
+result from ``raw_o``, which the select form checks, and follow the
+unit's order of an event and a register write: an event takes the
+prescale of the cycle after its scores, and a clear in that cycle wins
+over its update.
 
 ``formal/sva.sh`` builds five benches with the assertions bound in, each
 with its C++ at ``-O0`` unless its ``copt`` file asks for more, and runs
@@ -300,17 +456,17 @@ Bench           Tests
 ``unit/tree``   ``full_rate``, ``gaps``, ``banks``, ``write_inactive``,
                 ``equal``
 ``unit/acc``    ``directed``, ``random``, ``banks``, ``bank_write``
-``unit/dec``    ``banks``, ``bank_write``, ``random``, ``delay_0``,
-                ``delay_1``, ``delay_37``, ``delay_63``, ``delay_sweep``,
-                ``reset``
+``unit/dec``    ``banks``, ``playback``, ``errored``, ``prescale_edges``,
+                ``prescale_write``, ``mask_veto``, ``bank_write``,
+                ``random``, ``delay_0``, ``delay_1``, ``delay_37``,
+                ``delay_63``, ``delay_sweep``, ``reset``
 ``top``         ``uc2``, ``commit_traffic``, ``commit_resync``
 ``top_twr``     ``uc2``, ``commit_resync``
 ==============  ==========================================================
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
-message in its log. In the run of the table above all 23 tests passed, in
-968 s with the builds, which reused the object files of an earlier build.
-The proofs took about 10 minutes and the whole of ``make formal`` 1,983 s.
+message in its log. In the run of the results table all 28 tests passed,
+in 1,205 s with the builds, which started from an empty build folder.
 
 Limits
 ------
@@ -325,23 +481,15 @@ Limits
 * The core proofs cut the link alignment data and the whole datapath, so
   they say nothing about payloads, features, scores or replayed data.
 * The epoch proof runs at 4 trees, the fold proofs at 4 and 8, the leaf
-  proof at 8 and the select proofs of ``nb_tree`` and ``nb_acc`` at 4.
-  The bank select of the engine stages is proved in the tree harness, not
-  in the core harness.
-* The ``nb_tree`` select proof compares the unit with a copy of the same
-  RTL, so it shows that no stage reads the other bank but not that the
-  comparisons, the phase selection or the leaf select are right. The leaf
-  proof covers the phase selection and the bus path of the leaf and class
-  fields. The bus path of the other fields (the low row and the rest of
-  the high row), the gather and node selects, the rule that a node sends
-  ``x <= threshold`` left and the leaf select are checked only in
-  simulation, by the decode and bank assertions and against the serial
-  walk.
-* The ``nb_acc`` proof runs at 4 trees, where the carry-save tree has one
-  input. The same proof with ``NUM_TREES`` = 16, where the tree has two
-  levels of full adders, passed when run once by hand in 220 s on the
-  loaded machine, and is left out of ``make formal`` for its run time.
-  The unit bench and the concurrent form check the sums at 128 trees.
-* Replayed events are not part of any proof. ``nb_dec`` selects the
-  captured due vector for them, and the prescale counters, the word and
-  the accept bit are checked only in simulation.
+  proof at 8, the walk and select proofs of ``nb_tree`` at 4 and the
+  ``nb_acc`` proof at 4 and 16. The bank select of the engine stages is
+  proved in the tree harness, not in the core harness. The ``nb_acc``
+  score at 128 trees rests on the argument given above.
+* The walk proof gives each bank one fixed model, so a row written twice
+  carries the same contents both times. That a row is never written while
+  an event of its bank is in the engine is the tree row check of the
+  epoch proof, not part of the walk proof.
+* The replay proof covers ``nb_dec`` alone. The capture of the due vector
+  in the spy ring, its read at playback and its hand-over to ``nb_dec``
+  are checked only in simulation, by the playback tests of the top-level
+  testbench.
