@@ -14,7 +14,7 @@ objcache=0
 if command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
   export CCACHE_BASEDIR=$root
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
   objcache=1
 fi
 
