@@ -1,4 +1,4 @@
-// platform macros for the netlist, with the behavior of the wrapper models
+// platform macros for the netlist, with the behavior of the platform's own models
 
 module nb_gate_ram_sp #(
     parameter int unsigned Width = 32,
@@ -15,13 +15,21 @@ module nb_gate_ram_sp #(
 
   logic [Width-1:0] mem_q[Depth];
 
-  // read before write
+  // Read before write. As in the platform model, the read data is unknown after a cycle
+  // without ce_in, and an unknown write enable or address with ce_in corrupts every word.
   always_ff @(posedge clk) begin
-    if (ce_in) begin
+    if (ce_in === 1'b1 && $isunknown({we_in, addr_in})) begin
+      for (int i = 0; i < Depth; i++) begin
+        mem_q[i] <= 'x;
+      end
+      rd_out <= 'x;
+    end else if (ce_in === 1'b1) begin
       if (we_in) begin
         mem_q[addr_in] <= wd_in;
       end
       rd_out <= mem_q[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
@@ -87,8 +95,13 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem_q[64];
 
+  // an unknown write enable, or an unknown address with the enable, corrupts every word
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
+      for (int i = 0; i < 64; i++) begin
+        mem_q[i] <= 'x;
+      end
+    end else if (wen_in) begin
       mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
