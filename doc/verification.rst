@@ -166,6 +166,21 @@ epoch with its captured due vector, and it must equal its capture when no
 commit has completed since the capture was armed. The ``tready`` outputs
 are checked in every cycle of every top-level test.
 
+The top-level testbench takes the tree count as its ``NUM_TREES``
+parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
+trees, and a build with fewer trees loads the first trees of a case with
+its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
+a synthesized netlist, which has no parameters, in place of the RTL (see
+Implementation results, Gate-level runs).
+
+Requirement coverage
+--------------------
+
+Every use case, corner case and reset rule of the requirements has a
+top-level test in each build where it applies. The block has one clock
+and one reset domain, so the reset rule applies to that one reset.
+
+=============================================  ================================================
 Requirement item                               Tests
 =============================================  ================================================
 Use case 1: 20,000 random events per build at  ``top:uc1``, ``top_twr:uc1`` (5 orbits of 4,000
@@ -207,22 +222,7 @@ Tests from a random initial state              the ``_xinit`` tests of ``unit/so
                                                ``top`` and ``top_twr``
 Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``
 =============================================  ================================================
-=======
-The top-level testbench takes the tree count as its ``NUM_TREES``
-parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
-trees, and a build with fewer trees loads the first trees of a case with
-its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
-a synthesized netlist, which has no parameters, in place of the RTL (see
-Implementation results, Gate-level runs).
 
-Requirement coverage
---------------------
-
-Every use case, corner case and reset rule of the requirements has a
-top-level test in each build where it applies. The block has one clock
-and one reset domain, so the reset rule applies to that one reset.
-
-=============================================  =========================================
 Commit, reset and register tests
 --------------------------------
 
