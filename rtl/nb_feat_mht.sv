@@ -194,8 +194,16 @@ module nb_feat_mht
   assign accumulate_first = valid_q[3];
   assign accumulate = |valid_q[SlotCycles+1:3];
 
-  always_ff @(posedge clk_i) begin
-    if (accumulate) begin
+  // the sums are reset although the first group drops them, because the
+  // netlist folds that select into the adders and would carry x from an
+  // unknown sum in gate-level simulation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ht_q    <= '0;
+      count_q <= '0;
+      mht_x_q <= '0;
+      mht_y_q <= '0;
+    end else if (accumulate) begin
       ht_q    <= (accumulate_first ? '0 : ht_q) + HtSumWidth'(group_ht_q);
       count_q <= (accumulate_first ? '0 : count_q) + HtCountWidth'(group_count_q);
       mht_x_q <= (accumulate_first ? '0 : mht_x_q) + MhtSumWidth'(group_x_q);
