@@ -204,21 +204,15 @@ package tb_lnk_pkg;
       nba_config(seg.orbit_len, seg.delay, seg.quiet_start, seg.quiet_len, int'(seg.link_en));
       for (int c = seg.enable_at; c <= seg.end_at; c++) begin
         bit enable;
-        bit clear_early[NumLinks];
-        bit clear_late[NumLinks];
         enable = c < seg.end_at;
-        // A clear in cycle W removes the flags set before W. Step c sets flags of cycle c
-        // (record closed by a beat 0, read) and of cycle c + 1 (record ended on this beat), so the
-        // clear goes in before step W - 1 and again after it for flags of cycle W - 1. The unit
+        // A clear in cycle W removes the flags set before W and keeps those of W. It goes into
+        // the model after step W - 1, which keeps the flags dated after its own cycle. The unit
         // applies it one cycle after W, so the bits it removes still show up to cycle W + 1.
         for (int l = 0; l < NumLinks; l++) begin
-          clear_early[l] = 1'b0;
-          clear_late[l]  = 1'b0;
           if (seg.clear_at[l].exists(c + 1)) begin
             if (seg.clear_at[l].exists(c)) clear_unplaced = 1'b1;
             nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
             clear_before[l] = 5'(bits);
-            nba_status_clear(l, int'(seg.clear_at[l][c+1]));
           end
         end
         for (int l = 0; l < NumLinks && with_beats; l++) begin
@@ -270,11 +264,7 @@ package tb_lnk_pkg;
           point.cycle = int'(change_cycle);
           point.sticky = 5'(bits);
           point.errors = errors;
-          if (seg.clear_at[link].exists(c + 1)) begin
-            point.sticky |= clear_before[link];
-            if (change_cycle == c) clear_early[link] = 1'b1;
-            else clear_late[link] = 1'b1;
-          end
+          if (seg.clear_at[link].exists(c + 1)) point.sticky |= clear_before[link];
           if (seg.clear_at[link].exists(c) && change_cycle == c) begin
             point.sticky |= clear_before[link];
           end
@@ -282,12 +272,9 @@ package tb_lnk_pkg;
         end
         for (int l = 0; l < NumLinks; l++) begin
           if (seg.clear_at[l].exists(c + 1)) begin
-            if (clear_early[l] && clear_late[l]) clear_unplaced = 1'b1;
-            if (clear_early[l] && !clear_late[l]) begin
-              nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
-              clear_before[l] |= 5'(bits);
-              nba_status_clear(l, int'(seg.clear_at[l][c+1]));
-            end
+            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
+            clear_before[l] |= 5'(bits);
+            nba_status_clear(l, int'(seg.clear_at[l][c+1]));
           end
           if (seg.clear_at[l].exists(c)) begin
             status_point_t point;
