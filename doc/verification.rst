@@ -459,6 +459,11 @@ Row 52, in the restart that ``nb_ttc`` schedules behind a pending run
 start, survived the tests of ``unit/lnk`` in its first run. Its test is
 ``unit/resync:hw_sw``, the resync bench of ``nb_csr`` with ``nb_ttc``,
 which makes a resync fall between the run-start resync and the run start.
+Rows 54 to 58 were drawn on the lines changed for the registered macro
+ports, the feature blocks and the link status rules, and committed before
+their first run. The first draw for row 58 hit the bound of a generate
+loop, which does not build, so that row was written by hand as a swap of
+the two halves of the sine lookup indices.
 
 The outcome of every row in the last ``make mutants`` run is below. For a
 killed row it names the first failing test in the order of the test names.
@@ -513,6 +518,11 @@ Row   Unit   Kind      File                    Outcome
 51    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
 52    ttc    data      ``nb_ttc.sv``           killed by ``unit/resync:hw_sw``
 53    lnk    control   ``nb_lnk_align.sv``     killed by ``unit/lnk:all_faulty``
+54    lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+55    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_saturate``
+56    spy    control   ``nb_spy_playback.sv``  killed by ``unit/spy:command_at_stop``
+57    dec    data      ``nb_dec_delay.sv``     killed by ``unit/dec:delay_37``
+58    feat   data      ``nb_feat.sv``          killed by ``unit/feat:dphi_edges``
 ====  =====  ========  ======================  ========================================
 
 The run reported 47 rows, 43 killed, 4 survivors (one waived, three
