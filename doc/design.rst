@@ -362,6 +362,15 @@ of ``nb_spy`` in the same cycle. Assertions check that each registered
 request equals the decode of its access cycle and that the strobes are
 one-cycle pulses.
 
+The ``CTRL.RESYNC`` strobe is raised only by a write that leaves
+``ENABLE`` set. The enable that ``nb_csr`` gives the other units is the
+OR of ``CTRL.ENABLE`` and that strobe, so a write of both from the
+disabled state enables ``nb_ttc`` and the framing checkers in its
+completion cycle, and ``nb_ttc`` takes the strobe there as an ordinary
+run-start resync. ``nb_ttc`` reports a restart as scheduled only once
+the run has started, or for a resync that falls between the run-start
+resync and the run start.
+
 The read data is gated only by the read refusals (unmapped address and
 shadow error). A register port read is refused for its address alone,
 and ``nb_mon`` and ``nb_spy`` then answer 0 (an assertion checks it), so

@@ -142,7 +142,17 @@ completes.
   run. Phase 0 of the slot with crossing 0 of orbit 0 falls exactly on
   cycle ``t + RESYNC_DELAY``. No event is read between enable and that
   cycle. From then on the slot phase never moves while the block stays
-  enabled.
+  enabled. A single ``CTRL`` write that sets ``ENABLE`` and ``RESYNC``
+  together while the block is disabled also starts the run, with ``t``
+  its completion cycle. Such a write enables the block in that cycle,
+  one cycle earlier than a write of ``ENABLE`` alone, so the framing
+  checkers already take the beats of cycle ``t`` and the run starts
+  exactly as it would for a pin resync in cycle ``t``.
+* The run start is not a restart. ``STATUS.running`` and ``STATUS``
+  bit 4 (restart scheduled) are 0 between the run-start resync and the
+  run start, unless a later resync in that interval has scheduled a
+  restart. ``INT_CAUSE.RESYNC`` is set at the run start as at every
+  restart.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
   after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
   counter restarts at 0. Slots before it keep the old numbering. A second
@@ -153,6 +163,9 @@ completes.
   of up to 3 start its new numbering after the pulse (see the read and
   event rule).
 
+Setting ``CTRL.ENABLE`` takes effect from the cycle after the access
+cycle of the write, except in a write that also sets ``RESYNC`` (see
+above). A write of ``RESYNC`` with ``ENABLE`` 0 only disables the block.
 Clearing ``CTRL.ENABLE`` stops the run from the cycle after the access
 cycle of the write, so an event read in that access cycle is still read
 and gets its decision. Records held in the
@@ -800,6 +813,11 @@ Playback started while a copy runs                   the copy goes on; replayed 
                                                      after it completes use the new bank
 Traffic in the window while the copy runs            evaluated by the active bank, unerrored
 Resync while a record is in progress                 the record is flagged, its event errored
+``ENABLE`` and ``RESYNC`` in one write, disabled     enabled in the completion cycle ``t``,
+                                                     which is the run-start resync
+Pin resync as that write completes                   one run start, in that cycle
+Pin resync as ``ENABLE`` alone is written            ignored, the block is enabled from the
+                                                     next cycle
 Timing register write while enabled                  refused with ``pslverr``
 Prescale write while events are in flight            order free within 32 cycles
 Cause set and cleared in one cycle                   stays set

@@ -346,7 +346,8 @@ module nb_csr
       req_addr_q   <= '0;
       req_wdata_q  <= '0;
     end else begin
-      sw_resync_q  <= ctrl_write_next && ctrl_wdata.resync;
+      // a resync written with ENABLE clear is dropped with the run
+      sw_resync_q  <= ctrl_write_next && ctrl_wdata.enable && ctrl_wdata.resync;
       commit_req_q <= ctrl_write_next && ctrl_wdata.commit;
       shd_req_q    <= shd_req_next;
       ext_req_q    <= ext_req_next;
@@ -612,7 +613,9 @@ module nb_csr
 
   // outputs
   assign irq_o = irq_q;
-  assign enable_o = enable_q;
+  // A write of ENABLE and RESYNC together enables the block in its completion cycle, so that
+  // cycle is the run-start resync.
+  assign enable_o = enable_q || sw_resync_q;
   assign sw_resync_o = sw_resync_q;
   assign commit_req_o = commit_req_q;
   assign orbit_len_o = orbit_len_q;
@@ -660,8 +663,10 @@ module nb_csr
   `NB_ASSERT(apb_hold_from_setup, apb_psel_i && !apb_penable_i |=> $stable
                                   ({apb_paddr_i, apb_pwrite_i, apb_pwdata_i, apb_pstrb_i}))
   // the registered requests are exactly the decode of the access in their cycle
-  `NB_ASSERT(resync_in_completion, sw_resync_o == (wr && ctrl_sel && ctrl_wdata.resync))
+  `NB_ASSERT(resync_in_completion,
+             sw_resync_o == (wr && ctrl_sel && ctrl_wdata.resync && ctrl_wdata.enable))
   `NB_ASSERT(commit_in_completion, commit_req_o == (wr && ctrl_sel && ctrl_wdata.commit))
+  `NB_ASSERT(resync_keeps_enable, sw_resync_o |=> enable_o)
   `NB_ASSERT(resync_is_pulse, sw_resync_o |=> !sw_resync_o)
   `NB_ASSERT(commit_is_pulse, commit_req_o |=> !commit_req_o)
   `NB_ASSERT(shadow_in_first_access, shd_req_o == shd_access)

@@ -285,7 +285,8 @@ module nb_ttc
   assign crossing_o          = slot_crossing_q[CurrentSlot];
   assign orbit_o             = orbit_q;
   assign restart_o           = restart_q;
-  assign restart_scheduled_o = pending_q;
+  // the run start is not a restart
+  assign restart_scheduled_o = (pending_q && running_q) || later_q;
   assign window_open_o       = window_open_q;
   assign window_left_o       = window_left_q;
   assign phase_valid_o       = phase_valid_q;

@@ -507,6 +507,8 @@ class nb_env;
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
+          // with RESYNC the write enables the block in its own cycle, the run-start resync
+          if (txn.data[1]) align_enable = 1;
         end else if (!txn.data[0] && enabled) begin
           if (running && window_prev) window_end("disable", txn.done_cycle);
           window_prev = 0;

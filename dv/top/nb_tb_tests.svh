@@ -57,7 +57,7 @@ class nb_tests;
                                                  "unmapped", "commit_meet", "spy_phase3",
                                                  "disable_read", "run_start_edge",
                                                  "status_clear_meet", "beat3_phase",
-                                                 "commit_edges"})) begin
+                                                 "commit_edges", "enable_resync"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -70,7 +70,7 @@ class nb_tests;
         nb_link_tests link = new(env);
         link.run_link(name);
       end
-      "run_start_edge", "status_clear_meet", "beat3_phase", "commit_edges": begin
+      "run_start_edge", "status_clear_meet", "beat3_phase", "commit_edges", "enable_resync": begin
         nb_edge_tests edges = new(env);
         edges.run_edge(name);
       end

@@ -14,6 +14,7 @@ class nb_edge_tests extends nb_tests;
       "status_clear_meet": status_clear_meet();
       "beat3_phase": beat3_phase();
       "commit_edges": commit_edges();
+      "enable_resync": enable_resync();
       default: begin
         $display("TEST FAILED: unknown edge test %s", name);
         $fatal(1, "unknown test");
@@ -200,6 +201,92 @@ class nb_edge_tests extends nb_tests;
                 env.board.kept[0].crossing
                 ));
     $display("%s: planned flags 0x%02h", what, flags);
+  endtask
+
+  // Runs started by one CTRL write of ENABLE and RESYNC from the disabled state, completing in 4
+  // neighbouring cycles, at the shortest RESYNC_DELAY and above it. Lead 3 at the shortest delay
+  // puts beat 0 of slot 0 in the cycle of the write.
+  task enable_resync();
+    int delays[4] = '{ResyncDelayMin, 18, 23, ResyncDelayMin};
+    setup_committed(0);
+    foreach (delays[k]) enable_resync_case(delays[k], k);
+    print_summary();
+    check_latency();
+  endtask
+
+  task enable_resync_case(int delay, int offset);
+    longint           t;
+    longint           status_cycle;
+    nb_apb_txn        txn;
+    int               events_before;
+    int               errored_before;
+    bit        [31:0] status_model;
+    bit        [31:0] value;
+    string            what;
+    what = $sformatf("ENABLE and RESYNC written together, delay %0d, offset %0d", delay, offset);
+    env.write(RegResyncDelay, delay);
+    env.write(RegIntCause, 32'hFF);
+    events_before  = env.events_read;
+    errored_before = env.errored_read;
+    env.board.kept.delete();
+    env.board.keep = 1;
+    env.lead = offset[0] ? '{3, 3, 3, 3} : '{0, 1, 2, 3};
+    env.send_links = LinkEnAll;
+    env.first_slot = 4;
+    env.last_slot = 40;
+
+    // slots 0 to 3 are placed here, because their beats start before the run start is known
+    t = env.cycle + 16 + offset;
+    for (int l = 0; l < TbLinks; l++)
+      for (int slot = 0; slot < 4; slot++)
+        record_ending(l, t + delay + 4 * slot - 2 - 4 * env.lead[l], slot);
+    more.access_at(1, RegCtrl, CtrlEnable | CtrlResync, t, txn);
+    env.check(env.run_known && env.base == t + delay, $sformatf(
+              "%s: run start at cycle %0d (known %0d), t %0d", what, env.base, env.run_known, t));
+
+    // between the run-start resync and the run start: not running, no restart scheduled
+    status_cycle = t + delay - 1;
+    status_model = 32'(env.commit.pending) << 1 | 32'(env.model_valid) << 3
+        | 32'(env.restart_slot >= 0) << 4 | 32'(env.commit.dones % 256) << 8;
+    more.access_at(0, RegStatus, 0, status_cycle, txn);
+    env.check((txn.rdata & 32'hFF1F) == status_model, $sformatf(
+              "%s: STATUS 0x%08h in cycle %0d before the run start, expected 0x%08h",
+              what,
+              txn.rdata,
+              status_cycle,
+              status_model
+              ));
+    env.check(txn.rdata[4] == 1'b0, $sformatf(
+              "%s: STATUS shows a restart scheduled before the run start", what));
+
+    wait (env.cycle >= env.base + 4 * 10);
+    env.check_status();
+    env.read(RegIntCause, value);
+    env.check(value[IrqResync] == 1'b1, $sformatf(
+              "%s: INT_CAUSE.RESYNC not set by the run start", what));
+    link_registers_check(what);
+    env.stop_run();
+    env.drain();
+    counters_check();
+
+    // every slot from 0 read clean, one decision each, checked by the scoreboard at its cycle
+    env.check(env.errored_read == errored_before, $sformatf(
+              "%s: %0d errored events", what, env.errored_read - errored_before));
+    env.check(env.events_read - events_before == env.last_slot + 1, $sformatf(
+              "%s: %0d events read, %0d expected",
+              what,
+              env.events_read - events_before,
+              env.last_slot + 1
+              ));
+    env.check(env.board.kept.size() == env.last_slot + 1 && env.board.kept.exists(0), $sformatf(
+              "%s: %0d decisions kept", what, env.board.kept.size()));
+    if (env.board.kept.exists(0))
+      env.check(env.board.kept[0].error === 1'b0 && env.board.kept[0].crossing === 12'd0, $sformatf(
+                "%s: slot 0 decision error %b crossing %0d",
+                what,
+                env.board.kept[0].error,
+                env.board.kept[0].crossing
+                ));
   endtask
 
   // A LINK_STATUS clear completing 1 cycle before, in and 1 cycle after the cycle in which a

@@ -25,3 +25,4 @@ TOP_TESTS += top:run_start_edge
 TOP_TESTS += top:status_clear_meet
 TOP_TESTS += top:beat3_phase
 TOP_TESTS += top:commit_edges
+TOP_TESTS += top:enable_resync

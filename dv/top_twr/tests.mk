@@ -14,3 +14,4 @@ TOP_TESTS += top_twr:run_start_edge
 TOP_TESTS += top_twr:status_clear_meet
 TOP_TESTS += top_twr:beat3_phase
 TOP_TESTS += top_twr:commit_edges
+TOP_TESTS += top_twr:enable_resync

@@ -652,6 +652,30 @@ module tb_csr
     join
     tick();
     check(!commit_req, "commit is a pulse");
+    // a resync written with ENABLE clear only disables
+    fork
+      wr('h008, 32'h2);
+      begin
+        @(negedge clk);
+        #0.5;
+        check(!sw_resync && enable && pready, "no resync from a write that clears ENABLE");
+      end
+    join
+    tick();
+    check(!enable && !sw_resync, "disabled by a resync written alone");
+    // ENABLE and RESYNC together enable the block in the completion cycle
+    fork
+      wr('h008, 32'h3);
+      begin
+        #0.1;
+        check(!enable && !sw_resync, "not enabled in setup");
+        @(negedge clk);
+        #0.5;
+        check(sw_resync && enable && pready, "enabled with the resync in the completion cycle");
+      end
+    join
+    tick();
+    check(enable && !sw_resync, "enabled after the write");
     wr('h008, 0);
     // sine table
     if (!Tower) begin
@@ -781,16 +805,16 @@ module tb_csr
     psel   = 1;
     pwrite = 1;
     paddr  = 'h008;
-    pwdata = 32'h2;
+    pwdata = 32'h3;
     pstrb  = 4'hF;
     tick();
     rst_n   = 1;
     penable = 1;
     #0.5;
-    check(!pready && !sw_resync, "access held off in the first cycle after reset");
+    check(!pready && !sw_resync && !enable, "access held off in the first cycle after reset");
     tick();
     #0.5;
-    check(pready && !pslverr && sw_resync, "resync strobe in the completion cycle");
+    check(pready && !pslverr && sw_resync && enable, "resync strobe in the completion cycle");
     tick();
     psel = 0;
     penable = 0;

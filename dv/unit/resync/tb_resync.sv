@@ -203,8 +203,16 @@ module tb_resync;
     return base + 4 * ((c - base + 3) / 4);
   endfunction
 
+  // a CTRL write resyncs when it leaves ENABLE set
   function automatic bit sw_resync_at(int c);
-    return writes.exists(c) && (writes[c].addr == AddrCtrl) && writes[c].data[1];
+    return writes.exists(c) && (writes[c].addr == AddrCtrl) && writes[c].data[1] &&
+        writes[c].data[0];
+  endfunction
+
+  // CTRL.ENABLE in force in cycle cur: a write of ENABLE and RESYNC together enables the block in
+  // its own cycle, and is the run-start resync
+  function automatic bit enabled_now();
+    return en_now || sw_resync_at(cur);
   endfunction
 
   function automatic bit hw_edge_at(int c);
@@ -249,7 +257,7 @@ module tb_resync;
   // spec: the resync of cycle cur
   function automatic void spec_resync();
     int r;
-    if (!en_now || !(sw_resync_at(cur) || hw_edge_at(cur))) return;
+    if (!enabled_now() || !(sw_resync_at(cur) || hw_edge_at(cur))) return;
     if (!started) begin
       started = 1'b1;
       t0 = cur;
@@ -272,7 +280,12 @@ module tb_resync;
     bit restart_exp;
     bit running_exp;
     void'(nba_step(
-        longint'(cur), int'(en_now), int'(en_now && (sw_resync_at(cur) || hw_edge_at(cur)))
+        longint'(cur),
+        int'(enabled_now()),
+        int'(enabled_now() && (sw_resync_at(
+            cur
+        ) || hw_edge_at(
+            cur)))
     ));
     running_m = nba_state(phase_m, crossing_m, orbit_m, restart_m, window_m, window_left_m);
 
@@ -281,13 +294,17 @@ module tb_resync;
       checks++;
       if (!(pready && !pslverr)) fail("write not completed in its first access cycle");
     end
+    check_eq("enable", enable, enabled_now());
     // a disable stops the run from the cycle after the write, checked by the unit benches
-    if (!en_now) return;
+    if (!enabled_now()) return;
 
     // spec
     running_exp = started && (cur >= base);
     restart_exp = started && ((cur == base) || (cur == pending_restart));
     check_eq("running (spec)", running, running_exp);
+    // STATUS.restart_scheduled, which the run start does not set
+    check_eq("restart scheduled (spec)", restart_scheduled,
+             (pending_restart >= 0) && (cur < pending_restart));
     check_eq("restart_o (spec)", restart, restart_exp);
     if (started && (cur > t0)) begin
       check_eq("phase (spec)", phase, (cur - base) & 3);
@@ -435,6 +452,36 @@ module tb_resync;
     end
   endtask
 
+  // run starts by one CTRL write of ENABLE and RESYNC from the disabled state, alone and with
+  // the pin in the cycle before, the same cycle and the cycle after
+  task automatic test_enable_resync();
+    int delays[$] = '{17, 18, 19, 20, 21, 37, 255, 17, 20, 23, 40};
+    foreach (delays[i]) begin
+      int d, t, b;
+      d = delays[i];
+      plan_write(cur + 4, AddrResyncDelay, 32'(d));
+      // the write falls at a different cycle of the free-running phase each time
+      t = cur + 7 + i;
+      plan_write(t, AddrCtrl, CtrlEnable | CtrlResync);
+      b = t + d;
+      case (i % 4)
+        1: plan_pin(t - 1);
+        2: plan_pin(t);
+        3: plan_pin(t + 1);
+        default: ;
+      endcase
+      // a restart by the register once the run is going
+      t = b + 6 + (i % 4);
+      plan_write(t, AddrCtrl, CtrlEnable | CtrlResync);
+      t = t + d + 10;
+      // a resync written with ENABLE clear only disables
+      plan_write(t, AddrCtrl, CtrlResync);
+      run_until(t + 4);
+      check_eq("running after disable", running, 0);
+      check_eq("phase valid after disable", phase_valid, 0);
+    end
+  endtask
+
   initial begin
     string test_name;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sw_timing";
@@ -445,6 +492,7 @@ module tb_resync;
     case (test_name)
       "sw_timing": test_sw_timing();
       "hw_sw": test_hw_sw();
+      "enable_resync": test_enable_resync();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("%0d checks, %0d run starts, %0d restarts", checks, run_starts_seen, restarts_seen);
