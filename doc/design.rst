@@ -339,7 +339,7 @@ which its event was read, without delaying the counters themselves.
 Registers
 ---------
 
-``nb_csr`` decodes the 12-bit APB address in the access cycle and answers
+``nb_csr`` decodes the 12-bit APB address in the setup phase and answers
 every access without a wait state, except ``MODEL_DATA`` reads, which
 wait one cycle for the shadow macro. Addresses from 0x800 up are passed
 to ``nb_mon`` and ``nb_spy`` on a register port that answers in the same
@@ -347,10 +347,10 @@ cycle.
 
 Every request that leaves ``nb_csr`` for the control logic of another
 unit comes from a flop: the ``CTRL.RESYNC`` and ``CTRL.COMMIT`` strobes
-to ``nb_ttc`` and ``nb_mdl``, the shadow model port to ``nb_mdl`` and the
-register port to ``nb_mon`` and ``nb_spy`` (request, direction, address
-and write data). APB holds the address, direction, write data and strobes
-from the setup phase to the end of the transfer, so each request is
+to ``nb_ttc`` and ``nb_mdl``, the shadow model port to ``nb_mdl`` and
+register port writes to ``nb_mon`` and ``nb_spy`` (request, direction,
+address and write data). APB holds the address, direction, write data
+and strobes from the setup phase to the end of the transfer, so each request is
 decoded in the cycle before the first access cycle (the setup phase, or
 an access cycle held off in the first cycle after reset) and its flop is
 high in that first access cycle. ``CTRL`` and the register port accesses
@@ -370,6 +370,29 @@ completion cycle, and ``nb_ttc`` takes the strobe there as an ordinary
 run-start resync. ``nb_ttc`` reports a restart as scheduled only once
 the run has started, or for a resync that falls between the run-start
 resync and the run start.
+
+``prdata`` and ``pslverr`` leave flops. The read mux and the refusal
+checks work on the address of the setup phase, and their result is
+registered at its end, so no APB input reaches ``prdata`` or
+``pslverr`` in the same cycle and no wait state is added. Register port
+reads have no side effect, so ``nb_csr`` raises the register port
+request with the setup-phase address for a read (register port writes
+keep their registered request in the completion cycle). The sine table
+read port takes the same address. ``INT_CAUSE``, ``EVENT_COUNT`` and
+``ERROR_COUNT`` are read from the next-state values of their flops, and a
+``LINK_STATUS`` clear or ``SINE`` write still on its way to its unit is
+applied to the read, so those reads match a decode in the completion
+cycle. Three answers are taken in their completion cycle, from flops
+outside ``nb_csr``: the ``MODEL_DATA`` read data and error, which the
+shadow port gives one cycle after its request, and the error of a
+``MODEL_DATA`` or register port write, which depends on the state of
+``nb_mdl`` or ``nb_spy`` in that cycle. Their paths start at flops of
+``nb_csr``, ``nb_mdl`` and ``nb_spy``. The register port address is
+``paddr`` for a read and the registered address for a write, so ``paddr``
+lies on the structural path from that address to the write error, but a
+write always selects the registered address there and the path is false.
+An assertion checks that the registered error equals the refusal decoded
+in the completion cycle.
 
 The read data is gated only by the read refusals (unmapped address and
 shadow error). A register port read is refused for its address alone,

@@ -579,6 +579,15 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
+``prdata`` and ``pslverr`` are registered. A read sees every earlier
+write. ``INT_CAUSE``, ``EVENT_COUNT``, ``ERROR_COUNT`` and the registers
+that only APB writes change return their value in the completion cycle.
+The status that other parts of the block report (``STATUS``, ``EPOCH``,
+``ABORT_COUNT``, ``ORBIT_COUNT``, ``CROSSING``, ``LINK_STATUS``,
+``LINK_ERRORS`` and the registers from 0x800 up) is sampled in the cycle
+of the setup phase, so a change in the access cycle shows in the next
+read. A ``MODEL_DATA`` read returns the shadow word at ``MODEL_ADDR`` as
+its first access cycle finds it.
 Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
 to one of them while enabled is refused with ``pslverr`` and changes
 nothing.

@@ -80,7 +80,7 @@ module nb_csr
     input  logic                                                    commit_done_i,
     input  logic                                                    commit_abort_i,
     input  logic         [ AbortCountWidth-1:0]                     abort_count_i,
-    // monitor and spy registers, requested from flops and answered in the access cycle
+    // monitor and spy registers, read in the setup phase and written from flops
     output logic                                                    ext_req_o,
     output logic                                                    ext_write_o,
     output logic         [    ApbAddrWidth-1:0]                     ext_addr_o,
@@ -191,12 +191,14 @@ module nb_csr
   row_addr_t model_row_q;
   logic [WordIndexWidth-1:0] model_word_q;
   logic read_wait_q;
+  logic model_wait_q;
 
   // requests to other units, decoded one cycle ahead and registered
   logic access_next;
   logic ctrl_write_next;
   logic shd_req_next;
   logic ext_req_next;
+  logic ext_read_next;
   logic sw_resync_q;
   logic commit_req_q;
   logic shd_req_q;
@@ -204,6 +206,10 @@ module nb_csr
   logic req_write_q;
   logic [ApbAddrWidth-1:0] req_addr_q;
   logic [WordWidth-1:0] req_wdata_q;
+
+  // read data and errors, registered in the setup phase
+  logic [WordWidth-1:0] rdata_q;
+  logic error_q;
 
   // pulses
   logic [NumAlgos-1:0] prescale_clear_q;
@@ -219,6 +225,10 @@ module nb_csr
   logic complete;
   logic refused;
   logic read_refused;
+  logic setup_refused;
+  logic model_error;
+  logic [CountWidth-1:0] event_count_d;
+  logic [CountWidth-1:0] error_count_d;
   logic wr;
   logic timing_reg;
   logic value_refused;
@@ -292,7 +302,7 @@ module nb_csr
   // handshake
   assign access = active_q && apb_psel_i && apb_penable_i;
   assign model_read = (reg_sel == RegModelData) && !apb_pwrite_i;
-  assign ready = access && (!model_read || read_wait_q);
+  assign ready = access && !model_wait_q;
   assign complete = ready;
 
   assign timing_reg = (reg_sel inside {RegOrbitLen, RegResyncDelay, RegOutDelay, RegLinkEn,
@@ -328,13 +338,16 @@ module nb_csr
   // Requests to other units leave flops. APB holds paddr, pwrite, pwdata and pstrb from the setup
   // phase to the end of the transfer, so a request is decoded in the cycle before the first access
   // cycle (the setup phase, or an access cycle still held off by reset) and its flop is high in
-  // that first access cycle. CTRL and the monitor and spy registers complete in it, and the
-  // shadow model takes its request in it, so the APB timing is that of a combinational decode.
+  // that first access cycle. CTRL and the monitor and spy writes complete in it, and the shadow
+  // model takes its request in it, so the APB timing is that of a combinational decode. Monitor
+  // and spy reads have no side effect and are requested in the setup phase itself, so that their
+  // data can be registered with every other read.
   assign access_next = apb_psel_i && !(active_q && apb_penable_i);
   assign ctrl_write_next = access_next && apb_pwrite_i && (reg_sel == RegCtrl);
   assign shd_req_next = access_next && (reg_sel == RegModelData)
       && (!apb_pwrite_i || (apb_pstrb_i == '1));
-  assign ext_req_next = access_next && (reg_sel == RegExt);
+  assign ext_req_next = access_next && apb_pwrite_i && (reg_sel == RegExt);
+  assign ext_read_next = access_next && !apb_pwrite_i && (reg_sel == RegExt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,6 +355,7 @@ module nb_csr
       commit_req_q <= 1'b0;
       shd_req_q    <= 1'b0;
       ext_req_q    <= 1'b0;
+      model_wait_q <= 1'b0;
       req_write_q  <= 1'b0;
       req_addr_q   <= '0;
       req_wdata_q  <= '0;
@@ -351,6 +365,7 @@ module nb_csr
       commit_req_q <= ctrl_write_next && ctrl_wdata.commit;
       shd_req_q    <= shd_req_next;
       ext_req_q    <= ext_req_next;
+      model_wait_q <= access_next && model_read;
       if (access_next) begin
         req_write_q <= apb_pwrite_i;
         req_addr_q  <= apb_paddr_i;
@@ -401,7 +416,8 @@ module nb_csr
     model_addr_read.word = model_word_q;
 
     link_status_read = '0;
-    link_status_read.sticky = link_status_i[link_index].sticky;
+    // a clear still on its way to the link is already applied
+    link_status_read.sticky = link_status_i[link_index].sticky & ~status_clear_q[link_index];
     link_status_read.beat3_phase = link_status_i[link_index].beat3_phase;
     link_status_read.locked = link_status_i[link_index].locked;
     link_status_read.lead = link_status_i[link_index].lead;
@@ -427,16 +443,16 @@ module nb_csr
       RegMask: rdata = mask_q;
       RegVeto: rdata = veto_q;
       RegDr2Shift: rdata[Dr2ShiftWidth-1:0] = dr2_shift_o;
-      RegIntCause: rdata[NumIrqCauses-1:0] = int_cause_q;
+      RegIntCause: rdata[NumIrqCauses-1:0] = int_cause_d;
       RegIntEnable: rdata[NumIrqCauses-1:0] = int_enable_q;
       RegEpoch: rdata[EpochWidth-1:0] = epoch_i;
       RegAbortCount: rdata[AbortCountWidth-1:0] = abort_count_i;
-      RegEventCount: rdata = event_count_q;
-      RegErrorCount: rdata = error_count_q;
+      RegEventCount: rdata = event_count_d;
+      RegErrorCount: rdata = error_count_d;
       RegOrbitCount: rdata = orbit_i;
       RegCrossing: rdata[CrossingWidth-1:0] = crossing_i;
       RegModelAddr: rdata = model_addr_read;
-      RegModelData: rdata = shd_rdata_i;
+      RegModelData: rdata = '0;
       RegLinkStatus: rdata = link_status_read;
       RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
       RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
@@ -446,13 +462,39 @@ module nb_csr
     endcase
   end
 
-  assign apb_pready_o  = ready;
-  assign apb_pslverr_o = complete && refused;
+  // Read data and errors are registered in the setup phase and leave flops in the first access
+  // cycle, in which every access but a MODEL_DATA read completes. No write completes in a setup
+  // phase, so a registered read sees every earlier write. The shadow model and the monitor and spy
+  // writes answer in their completion cycle from flops of their own, and are added after the
+  // flops.
   // Read data is gated by the read refusals only, which keeps the write-value checks off this
   // path. The monitor and spy registers refuse a read for its address alone and then read 0
   // (checked below), so their error, which also carries the write-value checks, is left out.
-  assign read_refused  = (reg_sel == RegNone) || ((reg_sel == RegModelData) && shd_err_i);
-  assign apb_prdata_o  = (complete && !apb_pwrite_i && !read_refused) ? rdata : '0;
+  assign read_refused = reg_sel == RegNone;
+
+  always_comb begin
+    setup_refused = refused;
+    if (reg_sel == RegModelData) begin
+      setup_refused = apb_pwrite_i && (apb_pstrb_i != '1);
+    end else if ((reg_sel == RegExt) && apb_pwrite_i) begin
+      setup_refused = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else begin
+      rdata_q <= (access_next && !apb_pwrite_i && !read_refused) ? rdata : '0;
+      error_q <= access_next && setup_refused;
+    end
+  end
+
+  assign model_error   = (read_wait_q || (shd_req_q && req_write_q)) && shd_err_i;
+  assign apb_pready_o  = ready;
+  assign apb_pslverr_o = error_q || model_error || (ext_req_q && ext_err_i);
+  assign apb_prdata_o  = rdata_q | ((read_wait_q && !shd_err_i) ? shd_rdata_i : '0);
 
   // interrupt causes, a set wins over its clear
   always_comb begin
@@ -472,6 +514,9 @@ module nb_csr
     int_enable_d = (wr && (reg_sel == RegIntEnable)) ? apb_pwdata_i[NumIrqCauses-1:0]
         : int_enable_q;
   end
+
+  assign event_count_d = event_count_q + CountWidth'(evt_read_i);
+  assign error_count_d = error_count_q + CountWidth'(event_error_i);
 
   // control and timing registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,8 +547,8 @@ module nb_csr
       int_cause_q     <= int_cause_d;
       int_enable_q    <= int_enable_d;
       irq_q           <= |(int_cause_d & int_enable_d);
-      event_count_q   <= event_count_q + CountWidth'(evt_read_i);
-      error_count_q   <= error_count_q + CountWidth'(event_error_i);
+      event_count_q   <= event_count_d;
+      error_count_q   <= error_count_d;
       read_wait_q     <= shd_req_o && !apb_pwrite_i;
       counter_clear_q <= wr && (reg_sel == RegCtrl) && ctrl_wdata.enable && !enable_q;
 
@@ -586,12 +631,14 @@ module nb_csr
     end
 
     assign ht_threshold_o = ht_threshold_q;
-    assign dr2_shift_o    = dr2_shift_q;
-    assign sine_we_o      = sine_we_q;
-    assign sine_addr_o    = sine_addr_q;
-    assign sine_wdata_o   = sine_wdata_q;
-    assign sine_raddr_o   = apb_paddr_i[2+:SineIndexWidth];
-    assign sine_rdata     = sine_rdata_i;
+    assign dr2_shift_o = dr2_shift_q;
+    assign sine_we_o = sine_we_q;
+    assign sine_addr_o = sine_addr_q;
+    assign sine_wdata_o = sine_wdata_q;
+    assign sine_raddr_o = apb_paddr_i[2+:SineIndexWidth];
+    // a write still on its way to the table is forwarded
+    assign sine_rdata     = (sine_we_q && (sine_addr_q == apb_paddr_i[2+:SineIndexWidth]))
+        ? sine_wdata_q : sine_rdata_i;
 
   end else begin : g_no_features
 
@@ -606,9 +653,9 @@ module nb_csr
   end
 
   // monitor and spy registers
-  assign ext_req_o = ext_req_q;
-  assign ext_write_o = req_write_q;
-  assign ext_addr_o = req_addr_q;
+  assign ext_req_o = ext_req_q || ext_read_next;
+  assign ext_write_o = ext_req_q;
+  assign ext_addr_o = ext_req_q ? req_addr_q : apb_paddr_i;
   assign ext_wdata_o = req_wdata_q;
 
   // outputs
@@ -670,8 +717,14 @@ module nb_csr
   `NB_ASSERT(resync_is_pulse, sw_resync_o |=> !sw_resync_o)
   `NB_ASSERT(commit_is_pulse, commit_req_o |=> !commit_req_o)
   `NB_ASSERT(shadow_in_first_access, shd_req_o == shd_access)
-  `NB_ASSERT(ext_in_completion, ext_req_o == (complete && (reg_sel == RegExt)))
-  `NB_ASSERT(request_matches_access, shd_req_o || ext_req_o |-> request_held)
+  `NB_ASSERT(ext_write_in_completion,
+             ext_write_o == (complete && (reg_sel == RegExt) && apb_pwrite_i))
+  `NB_ASSERT(request_matches_access, shd_req_o || ext_write_o |-> request_held)
+  // the registered answer is that of a decode in the completion cycle
+  `NB_ASSERT(error_from_setup,
+             apb_pready_o && !((reg_sel == RegExt) && !apb_pwrite_i) |-> apb_pslverr_o == refused)
+  `NB_ASSERT(read_data_in_completion, apb_prdata_o != '0 |-> complete && !apb_pwrite_i)
+  `NB_ASSERT(model_wait_for_read, model_wait_q |-> access && model_read)
   `NB_ASSERT(ext_refused_read_is_zero, ext_req_o && !ext_write_o && ext_err_i |-> ext_rdata_i == '0)
   `NB_ASSERT(shadow_read_answered, read_wait_q |-> shd_ack_i)
   `NB_ASSERT(shadow_ack_expected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))

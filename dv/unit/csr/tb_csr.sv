@@ -705,6 +705,76 @@ module tb_csr
     tick();
   endtask
 
+  // The read answer is registered in the setup phase. Status of other units is sampled there,
+  // INT_CAUSE and EVENT_COUNT are those of the completion cycle, and a LINK_STATUS clear or SINE
+  // write still on its way to its unit is seen by a read right after it.
+  task automatic test_read_timing();
+    logic [31:0] rdata;
+    bit err;
+    // crossing changes in the access cycle: the setup-phase value is read
+    crossing = 12'd100;
+    tick();
+    fork
+      apb('h05C, 0, 0, 0, rdata, err);
+      begin
+        tick();
+        crossing = 12'd101;
+      end
+    join
+    check(rdata == 100 && !err, $sformatf("CROSSING 0x%08x, setup-phase value expected", rdata));
+    rd('h05C, 101);
+    // a cause and an event in the setup phase are in the read
+    wr('h040, 32'hFF);
+    rd('h040, 0);
+    fork
+      apb('h040, 0, 0, 0, rdata, err);
+      begin
+        link_error = 1;
+        evt_read   = 1;
+        tick();
+        link_error = 0;
+        evt_read   = 0;
+      end
+    join
+    check(rdata == 32'h4 && !err, $sformatf("INT_CAUSE 0x%08x, setup-phase cause expected", rdata));
+    fork
+      apb('h050, 0, 0, 0, rdata, err);
+      begin
+        evt_read = 1;
+        tick();
+        evt_read = 0;
+      end
+    join
+    check(rdata == 2 && !err, $sformatf("EVENT_COUNT %0d, 2 expected", rdata));
+    // the clear pulse reaches the link in the setup phase of the next read
+    link_status[0].sticky = 5'h1F;
+    rd('h080, 32'h1F);
+    wr('h080, 32'h3);
+    rd('h080, 32'h1C);
+    link_status[0].sticky = 5'h1C;
+    rd('h080, 32'h1C);
+    link_status[0].sticky = 5'h00;
+    // the table write lands in the setup phase of the next read
+    if (!Tower) begin
+      wr('h400 + 4 * 77, 32'h0000_5A5A);
+      rd('h400 + 4 * 77, 32'h5A5A);
+      wr('h400 + 4 * 78, 32'h0000_1234);
+      rd('h400 + 4 * 77, 32'h5A5A);
+      rd('h400 + 4 * 78, 32'h1234);
+    end
+    // register port reads are requested in the setup phase, once
+    fork
+      rd('h804, {20'hA5C3E, 12'h804});
+      begin
+        #0.1;
+        check(ext_req && !ext_write && ext_addr == 12'h804, "register port read in setup");
+        tick();
+        #0.1;
+        check(!ext_req, "no register port request in the access cycle of a read");
+      end
+    join
+  endtask
+
   // the run-start alignment needs at least ResyncDelayMin cycles, smaller values are refused
   task automatic test_resync_delay();
     rd('h014, 20);
@@ -888,6 +958,7 @@ module tb_csr
       "pulses": test_pulses();
       "resync_delay": test_resync_delay();
       "feature_regs": test_feature_regs();
+      "read_timing": test_read_timing();
       "first_cycle": test_first_cycle();
       "reset_access": test_reset_access();
       default: begin

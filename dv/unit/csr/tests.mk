@@ -9,3 +9,4 @@ UNIT_TESTS += unit/csr:reset_access
 UNIT_TESTS += unit/csr:ext
 UNIT_TESTS += unit/csr:resync_delay
 UNIT_TESTS += unit/csr:feature_regs
+UNIT_TESTS += unit/csr:read_timing
