@@ -142,7 +142,17 @@ completes.
   run. Phase 0 of the slot with crossing 0 of orbit 0 falls exactly on
   cycle ``t + RESYNC_DELAY``. No event is read between enable and that
   cycle. From then on the slot phase never moves while the block stays
-  enabled.
+  enabled. A single ``CTRL`` write that sets ``ENABLE`` and ``RESYNC``
+  together while the block is disabled also starts the run, with ``t``
+  its completion cycle. Such a write enables the block in that cycle,
+  one cycle earlier than a write of ``ENABLE`` alone, so the framing
+  checkers already take the beats of cycle ``t`` and the run starts
+  exactly as it would for a pin resync in cycle ``t``.
+* The run start is not a restart. ``STATUS.running`` and ``STATUS``
+  bit 4 (restart scheduled) are 0 between the run-start resync and the
+  run start, unless a later resync in that interval has scheduled a
+  restart. ``INT_CAUSE.RESYNC`` is set at the run start as at every
+  restart.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
   after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
   counter restarts at 0. Slots before it keep the old numbering. A second
@@ -153,6 +163,9 @@ completes.
   of up to 3 start its new numbering after the pulse (see the read and
   event rule).
 
+Setting ``CTRL.ENABLE`` takes effect from the cycle after the access
+cycle of the write, except in a write that also sets ``RESYNC`` (see
+above). A write of ``RESYNC`` with ``ENABLE`` 0 only disables the block.
 Clearing ``CTRL.ENABLE`` stops the run from the cycle after the access
 cycle of the write, so an event read in that access cycle is still read
 and gets its decision. Records held in the
@@ -566,6 +579,15 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
+``prdata`` and ``pslverr`` are registered. A read sees every earlier
+write. ``INT_CAUSE``, ``EVENT_COUNT``, ``ERROR_COUNT`` and the registers
+that only APB writes change return their value in the completion cycle.
+The status that other parts of the block report (``STATUS``, ``EPOCH``,
+``ABORT_COUNT``, ``ORBIT_COUNT``, ``CROSSING``, ``LINK_STATUS``,
+``LINK_ERRORS`` and the registers from 0x800 up) is sampled in the cycle
+of the setup phase, so a change in the access cycle shows in the next
+read. A ``MODEL_DATA`` read returns the shadow word at ``MODEL_ADDR`` as
+its first access cycle finds it.
 Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
 to one of them while enabled is refused with ``pslverr`` and changes
 nothing.
@@ -842,6 +864,11 @@ Playback started while a copy runs                   the copy goes on; replayed 
                                                      after it completes use the new bank
 Traffic in the window while the copy runs            evaluated by the active bank, unerrored
 Resync while a record is in progress                 the record is flagged, its event errored
+``ENABLE`` and ``RESYNC`` in one write, disabled     enabled in the completion cycle ``t``,
+                                                     which is the run-start resync
+Pin resync as that write completes                   one run start, in that cycle
+Pin resync as ``ENABLE`` alone is written            ignored, the block is enabled from the
+                                                     next cycle
 Timing register write while enabled                  refused with ``pslverr``
 Prescale write while events are in flight            order free within 32 cycles
 Cause set and cleared in one cycle                   stays set
