@@ -105,6 +105,8 @@ class nb_env;
   bit                        spy_capturing;
   bit                        spy_stop_on_error;
   bit                        spy_stopped;
+  bit                        spy_stopping;
+  longint                    spy_settle_until;
   spy_entry_t                spy_ring               [      $];
   int                        spy_total;
   int                        spy_start;
@@ -127,6 +129,8 @@ class nb_env;
   int                        mon_orbits;
   nb_mon_snapshot            mon_snaps              [      $];
   int                        mon_cause_next;
+  longint                    link_error_at          [      $];
+  longint                    link_error_last;
 
   function new(virtual nb_top_if bus, int unsigned num_trees);
     longint unsigned seed;
@@ -234,6 +238,8 @@ class nb_env;
     spy_capturing = 0;
     spy_stop_on_error = 1;
     spy_stopped = 0;
+    spy_stopping = 0;
+    spy_settle_until = 0;
     spy_ring.delete();
     spy_total = 0;
     spy_start = 0;
@@ -248,6 +254,7 @@ class nb_env;
     mon_orbits = 0;
     mon_snaps.delete();
     mon_cause_next = 0;
+    link_error_at.delete();
   endfunction
 
   // clock loop: drive in the low half, sample just after
@@ -333,6 +340,11 @@ class nb_env;
       apb.current.copy_at_access = commit.copying;
     board.step(cycle, decisions.sample(), out_delay);
     spy_sample();
+    // a link flag raises LINK_ERROR in its own cycle, after any clear of that cycle
+    while (link_error_at.size() != 0 && link_error_at[0] <= cycle) begin
+      cause_seen[IrqLinkError] = 1;
+      void'(link_error_at.pop_front());
+    end
     while (mon_cause_next < mon_snaps.size() && mon_snaps[mon_cause_next].change <= cycle) begin
       cause_seen[IrqMonSnapshot] = 1;
       mon_cause_next++;
@@ -441,12 +453,24 @@ class nb_env;
       return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
     if (txn.write && txn.addr == RegResyncDelay && txn.data[7:0] < ResyncDelayMin) return 1;
-    if (txn.write && txn.addr == RegSpyCtrl) begin
-      if ((txn.data & (SpyRead | SpyPlay)) != 0 && (!spy_stopped || spy_reading || play_active))
-        return 1;
-      if ((txn.data & SpyPlay) != 0 && !running) return 1;
-      if ((txn.data & SpyArm) != 0 && (spy_reading || play_active)) return 1;
+    if (txn.write && txn.addr == RegSpyCtrl) return spy_refusal(txn.data);
+    if (txn.write && txn.addr == RegSpyLen && (txn.data[9:0] == 0 || txn.data[9:0] > SpyDepth))
+      return 1;
+    return 0;
+  endfunction
+
+  function bit spy_refusal(bit [31:0] data);
+    int commands;
+    int entries;
+    commands = int'(data[0]) + int'(data[1]) + int'(data[3]) + int'(data[4]);
+    entries  = spy_ring.size();
+    if (commands > 1) return 1;
+    if ((data & (SpyRead | SpyPlay)) != 0) begin
+      if (!spy_stopped || spy_reading || play_active) return 1;
+      if (spy_len == 0 || spy_start >= entries || spy_len > entries) return 1;
     end
+    if ((data & SpyPlay) != 0 && !running) return 1;
+    if ((data & SpyArm) != 0 && (spy_reading || play_active)) return 1;
     return 0;
   endfunction
 
@@ -510,6 +534,7 @@ class nb_env;
         end else if (!txn.data[0] && enabled) begin
           if (running && window_prev) window_end("disable", txn.done_cycle);
           window_prev = 0;
+          if (play_active) play_end("the end of the run");
           enabled = 0;
           running = 0;
           run_known = 0;
@@ -649,7 +674,10 @@ class nb_env;
     while (nba_status_change(
         change_cycle, link, fresh, sticky, errors
     )) begin
-      if (fresh != 0) cause_seen[IrqLinkError] = 1;
+      if (fresh != 0) begin
+        link_error_at.push_back(change_cycle);
+        link_error_last = change_cycle;
+      end
     end
   endfunction
 
@@ -812,7 +840,10 @@ class nb_env;
       spy_ring.push_back(kept);
       if (spy_ring.size() > SpyDepth) void'(spy_ring.pop_front());
       spy_total++;
-      if (spy_stop_on_error && error) spy_capturing = 0;
+      if (spy_stop_on_error && error) begin
+        spy_capturing = 0;
+        spy_stopping  = 1;
+      end
     end
   endfunction
 
@@ -983,8 +1014,13 @@ class nb_env;
       spy_total = 0;
       spy_capturing = 1;
       spy_stopped = 0;
+      spy_stopping = 0;
     end
-    if (txn.data & SpyStop) spy_capturing = 0;
+    if ((txn.data & SpyStop) && spy_capturing) begin
+      spy_capturing = 0;
+      spy_stopping  = 1;
+    end
+    if ((txn.data & SpyStop) && play_active) play_end("SPY_CTRL.STOP");
     if (txn.data & SpyRead) begin
       for (int j = 0; j < spy_len; j++) begin
         int index = spy_index(j);
@@ -1007,17 +1043,22 @@ class nb_env;
     end
   endfunction
 
-  // position in the ring, from the oldest entry
+  // position in the ring, from the oldest entry, wrapping at the entries captured
   function int spy_index(int j);
-    int index = spy_start + j;
-    if (index >= spy_ring.size() && spy_ring.size() < SpyDepth)
-      fail($sformatf(
-           "range start %0d length %0d runs past %0d entries, adjust the test",
-           spy_start,
-           spy_len,
-           spy_ring.size()
-           ));
-    return index % SpyDepth;
+    return (spy_start + j) % spy_ring.size();
+  endfunction
+
+  // entries not yet read are dropped, and every later slot is live
+  function void play_end(string why);
+    if (verbose)
+      $display(
+          "cycle %0d: playback ended by %s, %0d entries dropped", cycle, why, play_queue.size()
+      );
+    play_queue.delete();
+    play_active = 0;
+    play_end_cycle = cycle;
+    spy_settle_until = cycle + 8;
+    cause_seen[IrqSpyDone] = 1;
   endfunction
 
   // cause bits in beat 16 run framing, missing, misaligned, late, resync, model
@@ -1074,6 +1115,7 @@ class nb_env;
           ));
     if (spy_beats.size() == 0) begin
       spy_reading = 0;
+      spy_settle_until = cycle + 4;
       cause_seen[IrqSpyDone] = 1;
     end
   endfunction
@@ -1111,11 +1153,7 @@ class nb_env;
     item.check_score = !error;
     item.playback = 1;
     board.push(item);
-    if (play_queue.size() == 0) begin
-      play_active = 0;
-      play_end_cycle = cycle;
-      cause_seen[IrqSpyDone] = 1;
-    end
+    if (play_queue.size() == 0) play_end("its last entry");
   endfunction
 
   // monitor windows: run start, restart, and every mon_length orbit starts
