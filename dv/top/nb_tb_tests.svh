@@ -2,14 +2,22 @@ typedef class nb_link_tests;
 typedef class nb_edge_tests;
 
 class nb_tests;
-  nb_env           env;
-  nb_model_builder builder;
-  string           cases;
-  bit              apb_hold;
-  bit              mon_run;
-  int              mon_checked;
-  int              mon_early_checked;
-  nb_tests_model   more;
+  nb_env                                             env;
+  nb_model_builder                                   builder;
+  string                                             cases;
+  bit                                                apb_hold;
+  bit                                                mon_run;
+  int                                                mon_checked;
+  int                                                mon_early_checked;
+
+  // spy_random counts, taken from the commands and not from the environment
+  int                                                spy_outcomes[string];
+  int                                                expected_beats;
+  int                                                expected_replays;
+  longint                                            fault_slots          [$];
+  // how an accepted PLAY ends: drawn, at its end, by a STOP at its last entry or before it
+  enum {StopDrawn, StopNone, StopAtLast, StopBefore} stop_mode;
+  nb_tests_model                                     more;
 
   function new(nb_env env);
     this.env = env;
@@ -57,7 +65,8 @@ class nb_tests;
                                                  "unmapped", "commit_meet", "spy_phase3",
                                                  "disable_read", "run_start_edge",
                                                  "status_clear_meet", "beat3_phase",
-                                                 "commit_edges"})) begin
+                                                 "commit_edges", "spy_random", "spy_cancel",
+                                                 "link_error_meet"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -79,6 +88,8 @@ class nb_tests;
       "uc4": uc4();
       "uc4_mon": uc4_mon();
       "spy_cancel": spy_cancel();
+      "spy_random": spy_random();
+      "link_error_meet": link_error_meet();
       "commit_resync", "commit_resync_xinit": more.commit_resync();
       "commit_traffic", "commit_traffic_xinit": more.commit_traffic();
       "commit_meet": more.commit_meet();
@@ -922,6 +933,7 @@ class nb_tests;
   task spy_stopped_wait(int limit, string what);
     poll(RegSpyStatus, 1, 1, limit, what);
     env.spy_stopped = 1;
+    env.spy_stopping = 0;
     env.cause_seen[IrqSpyStopped] = 1;
   endtask
 
@@ -1191,7 +1203,7 @@ class nb_tests;
     env.load_sine();
     decision_setup(1);
     env.write(RegIntEnable, 32'hFF);
-    env.load_model(case_model("ens_rand_4.hex"));
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_4.hex"));
     env.lead = '{1, 0, 2, 0};
     env.send_links = 4'hF;
     env.first_slot = 80;
@@ -1215,7 +1227,6 @@ class nb_tests;
     command_at(RegSpyCtrl, SpyPlay, play_slot, 1);
     env.check(env.play_active && env.play_first_slot == play_slot + 2,
               "PLAY in phase 1 was refused or misplaced");
-    while (env.play_queue.size() > stop_slot - play_slot - 1) void'(env.play_queue.pop_back());
     dones_before = env.commit.dones;
     command_at(RegCtrl, CtrlEnable | CtrlCommit, play_slot + 5, 2);
     spy_status_check(4'hA, "SPY_STATUS while playing");
@@ -1241,7 +1252,6 @@ class nb_tests;
               "the playback runs into a quiet window");
     env.last_slot = last_slot;
     command_at(RegSpyCtrl, SpyPlay, play_slot, 1);
-    while (env.play_queue.size() > last_slot - play_slot - 1) void'(env.play_queue.pop_back());
     command_at(RegCtrl, 0, last_slot, 1);
     env.wait_cycles(2);
     read_free(RegSpyStatus, data, done);
@@ -1261,6 +1271,479 @@ class nb_tests;
     print_summary();
     env.check(env.board.replayed == 11 + 9, $sformatf("%0d replayed decisions", env.board.replayed
               ));
+    check_latency();
+    counters_check();
+  endtask
+
+  // the rule that decides a SPY_CTRL write, named for the outcome counts
+  function string spy_case(bit [31:0] data);
+    int    commands;
+    int    entries;
+    string name;
+    commands = int'(data[0]) + int'(data[1]) + int'(data[3]) + int'(data[4]);
+    entries  = env.spy_ring.size();
+    if (commands > 1) return "several commands";
+    if (commands == 0) return "no command";
+    if (data & SpyArm) return env.spy_reading || env.play_active ? "ARM while busy" : "ARM";
+    if (data & SpyStop) begin
+      if (env.spy_capturing) return "STOP of a capture";
+      if (env.spy_reading) return "STOP in a readout";
+      return env.play_active ? "STOP of a playback" : "STOP while idle";
+    end
+    name = (data & SpyRead) ? "READ" : "PLAY";
+    if (!env.spy_stopped) return {name, " while not stopped"};
+    if (env.spy_reading || env.play_active) return {name, " while busy"};
+    if ((data & SpyPlay) && !env.running) return "PLAY with the run stopped";
+    if (env.spy_len == 0) return {name, " with SPY_LEN 0"};
+    if (env.spy_start >= entries) return {name, " with SPY_START past the entries"};
+    if (env.spy_len > entries) return {name, " with SPY_LEN above the entries"};
+    if (env.spy_start + env.spy_len > entries)
+      return {
+        name, entries == SpyDepth ? " wrapping a full ring" : " wrapping a partly filled ring"
+      };
+    return {name, entries == SpyDepth ? " in a full ring" : " in a partly filled ring"};
+  endfunction
+
+  function void spy_count(string what);
+    if (spy_outcomes.exists(what)) spy_outcomes[what]++;
+    else spy_outcomes[what] = 1;
+  endfunction
+
+  // a write whose outcome apb_done checks against the refusal rules
+  task spy_write(bit [11:0] addr, bit [31:0] data, string what, output bit refused);
+    nb_apb_txn txn = new();
+    txn.write = 1;
+    txn.addr  = addr;
+    txn.data  = data;
+    txn.strb  = 4'hF;
+    env.apb.push(txn);
+    wait (txn.done);
+    refused = txn.err;
+    spy_count({what, refused ? " refused" : " accepted"});
+  endtask
+
+  function bit fault_near(longint slot);
+    if (!env.spy_capturing) return 0;
+    foreach (fault_slots[i]) if (fault_slots[i] >= slot - 1 && fault_slots[i] <= slot + 3) return 1;
+    return 0;
+  endfunction
+
+  // Commands wait while a capture stop, a readout end, a playback end or an errored event in a
+  // capture is a few cycles away, because the specification leaves the cycle of those changes
+  // free and a command meeting one has two outcomes.
+  task spy_settle();
+    forever begin
+      bit near;
+      near = env.play_active && env.play_queue.size() <= 3;
+      near |= env.spy_reading && env.spy_beats.size() <= 24;
+      near |= env.cycle < env.spy_settle_until;
+      near |= fault_near((env.cycle - env.base) / 4);
+      if (env.spy_stopping) spy_stopped_wait(1000, "capture stop");
+      else if (near) env.wait_cycles(1);
+      else break;
+    end
+  endtask
+
+  // non-quiet slots from first to last, which a playback reads one entry each
+  function int play_slots(longint first, longint last);
+    int count;
+    count = 0;
+    for (longint s = first; s <= last; s++) if (!env.window_open(s)) count++;
+    return count;
+  endfunction
+
+  function longint play_last_slot(longint first, int length);
+    longint slot;
+    int     count;
+    slot  = first;
+    count = 0;
+    forever begin
+      if (!env.window_open(slot)) count++;
+      if (count == length) return slot;
+      slot++;
+    end
+  endfunction
+
+  // range registers, with the edges of the entry count drawn often
+  task spy_range_write();
+    int        entries;
+    int        most;
+    bit [31:0] start;
+    bit [31:0] length;
+    bit        refused;
+    entries = env.spy_ring.size();
+    most = entries == 0 ? 1 : entries;
+    case (env.rng.below(
+        10
+    ))
+      0: start = entries;
+      1: start = entries + env.rng.below(SpyDepth - entries + 1);
+      2: start = env.rng.word();
+      3, 4: start = most - 1 - env.rng.below(most < 12 ? most : 12);
+      default: start = env.rng.below(most);
+    endcase
+    case (env.rng.below(
+        14
+    ))
+      0: length = 0;
+      1: length = 513 + env.rng.below(511);
+      2: length = entries + 1;
+      3: length = most > 48 ? 48 : most;
+      4: length = 32'h400 | (1 + env.rng.below(most < 24 ? most : 24));
+      5: length = env.rng.word() & 32'hFFFF_FC3F;
+      6: length = 32'h400;
+      default: length = 1 + env.rng.below(most < 24 ? most : 24);
+    endcase
+    spy_write(RegSpyStart, start, "SPY_START", refused);
+    if (length[9:0] == 0) spy_write(RegSpyLen, length, "SPY_LEN of 0", refused);
+    else if (length[9:0] > SpyDepth) spy_write(RegSpyLen, length, "SPY_LEN above 512", refused);
+    else if (length[31:10] != 0) spy_write(RegSpyLen, length, "SPY_LEN with high bits", refused);
+    else spy_write(RegSpyLen, length, "SPY_LEN", refused);
+    env.read_check(RegSpyStart, env.spy_start, 32'hFFFF_FFFF, "SPY_START");
+    env.read_check(RegSpyLen, env.spy_len, 32'hFFFF_FFFF, "SPY_LEN");
+  endtask
+
+  // a SPY_CTRL write and its effect on the counts of this test
+  task spy_control(bit [31:0] data);
+    string  what;
+    int     length;
+    bit     refused;
+    longint first;
+    longint last;
+    longint stop_slot;
+    int     stop_phase;
+    what   = spy_case(data);
+    length = env.spy_len;
+    // long readouts run at full rate to keep the test short
+    if (data & SpyRead)
+      env.spy_ready_percent = length > 64 || env.rng.chance(40) ? 100 : 25 + env.rng.below(75);
+    spy_write(RegSpyCtrl, data, what, refused);
+    first = (env.cycle - env.base) / 4 + 2;
+    env.read_check(RegSpyCtrl, 32'(env.spy_stop_on_error) << 2, 32'hFFFF_FFFF, "SPY_CTRL");
+    if (refused) return;
+    if (data & SpyRead) expected_beats += SpyBeats * length;
+    if (!(data & SpyPlay)) return;
+
+    // a playback runs to its end or is stopped at a drawn slot and phase
+    last = play_last_slot(first, length);
+    if (stop_mode == StopNone || stop_mode == StopDrawn && !env.rng.chance(
+            40
+        ) || last < first + 6) begin
+      expected_replays += length;
+      return;
+    end
+    stop_slot  = first + 4 + env.rng.below(int'(last - first - 2));
+    stop_phase = env.rng.below(4);
+    if (stop_mode == StopBefore) stop_slot = first + 4 + env.rng.below(int'(last - first - 4));
+    if (stop_mode == StopAtLast || stop_mode == StopDrawn && env.rng.chance(25)) begin
+      stop_slot  = last;
+      stop_phase = 0;
+    end
+    command_at(RegSpyCtrl, SpyStop | (env.spy_stop_on_error ? SpyStopOnError : 0), stop_slot,
+               stop_phase);
+    expected_replays += stop_slot >= last ? length : play_slots(first, stop_slot);
+    spy_count(stop_slot >= last ? "STOP as the last entry is read" : "STOP in a playback");
+    env.check(!env.play_active, $sformatf("playback still runs after a STOP in slot %0d", stop_slot
+              ));
+  endtask
+
+  function bit [31:0] several_commands();
+    bit [31:0] commands[4] = '{SpyArm, SpyStop, SpyRead, SpyPlay};
+    bit [31:0] data;
+    int        count;
+    data  = 0;
+    count = 0;
+    while (count < 2) begin
+      data |= env.rng.chance(50) ? commands[env.rng.below(4)] : env.rng.word() & 32'h1B;
+      count = $countones(data);
+    end
+    return data | (env.rng.chance(50) ? SpyStopOnError : 0);
+  endfunction
+
+  // SPY_STATUS and the SPY causes whenever no change is due
+  task spy_state_check();
+    bit [3:0] flags;
+    if (env.spy_capturing || env.commit.copying || env.cycle < env.commit.epoch_change + 8) return;
+    flags = {env.play_active, env.spy_reading, env.spy_stopped, env.spy_capturing};
+    spy_status_check(flags, "SPY_STATUS");
+    env.read_check(RegIntCause, 32'(env.cause_seen & 8'hC0), 32'hC0, "SPY causes");
+    env.write(RegIntCause, 32'hC0);
+  endtask
+
+  // LINK_ERROR rises in the flag cycle of a record, the cycle after its last beat, and a clear
+  // completing in that cycle leaves it set
+  task link_error_clear(int extra);
+    int     link;
+    longint slot;
+    longint flag;
+    longint clear;
+    link = TbLinks - 1;
+    slot = (env.cycle - env.base) / 4 + 30;
+    while (env.window_open(slot)) slot++;
+    env.write(RegLinkStatus + 12'(4 * link), 32'h1F);
+    env.write(RegIntCause, 32'h04);
+    fault_at(slot, link, FaultMisalign);
+    flag  = env.base + 4 * slot - 1 - 4 * env.lead[link];
+    clear = flag + extra;
+    command_at(RegIntCause, 32'h04, (clear - env.base) / 4, int'((clear - env.base) % 4));
+    wait (env.cycle >= flag + 1);
+    env.check(env.cause_seen[IrqLinkError] == (extra <= 0) && env.link_error_last == flag,
+              $sformatf(
+              "model LINK_ERROR %0d after a clear %0d cycles after the flag cycle, flagged in %0d",
+              env.cause_seen[IrqLinkError],
+              extra,
+              env.link_error_last
+              ));
+    env.wait_cycles(2);
+    env.read_check(RegIntCause, 32'(env.cause_seen[IrqLinkError]) << 2, 32'h04, $sformatf(
+                   "LINK_ERROR after a clear %0d cycles after the flag cycle", extra));
+  endtask
+
+  // INT_CAUSE clears one cycle before, in, and one and two cycles after a LINK_ERROR flag cycle
+  task link_error_meet();
+    int orbit_slots = 400;
+    reset_block(0);
+    timing(orbit_slots, 0, 80, 0, LinkEnAll);
+    env.load_sine();
+    decision_setup(0);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_2.hex"));
+    env.lead = '{1, 0, 2, 0};
+    if (TbBuild == BuildTower) env.lead[0] = 1;
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    env.last_slot  = 2 * orbit_slots;
+    env.start_run(0, 1);
+    while (env.commit.dones != 1) env.wait_cycles(1);
+    for (int extra = -1; extra <= 2; extra++) link_error_clear(extra);
+    env.stop_run();
+    env.drain();
+    print_summary();
+    check_latency();
+    counters_check();
+  endtask
+
+  // random SPY_CTRL commands and ranges with traffic, every outcome against the model
+  task spy_random();
+    int            orbit_slots = 400;
+    longint        end_slot;
+    longint        play_slot;
+    longint        stop_slot;
+    longint        first;
+    longint        last;
+    longint        done;
+    int            stop_phase;
+    int            length;
+    int            steps;
+    bit            refused;
+    bit     [31:0] data;
+    string         required          [$];
+    int            entries;
+    int            ranges            [8];
+    reset_block(0);
+
+    // refusals with nothing captured and SPY_LEN at its reset value
+    env.read_check(RegSpyLen, 0, 32'hFFFF_FFFF, "SPY_LEN after reset");
+    env.read_check(RegSpyCtrl, SpyStopOnError, 32'hFFFF_FFFF, "SPY_CTRL after reset");
+    spy_control(SpyRead);
+    spy_control(SpyPlay | SpyStopOnError);
+    spy_control(SpyArm | SpyStop);
+    spy_control(SpyStop);
+    spy_control(0);
+    spy_control(SpyStopOnError);
+    spy_write(RegSpyLen, 0, "SPY_LEN of 0", refused);
+    spy_write(RegSpyLen, 32'h201, "SPY_LEN above 512", refused);
+    env.read_check(RegSpyLen, 0, 32'hFFFF_FFFF, "SPY_LEN after refused writes");
+
+    timing(orbit_slots, 0, 80, env.rng.below(64), LinkEnAll);
+    env.load_sine();
+    decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_2.hex"));
+    env.lead = '{1, 0, 2, 0};
+    if (TbBuild == BuildTower) env.lead[0] = 1;
+    env.send_links = 4'hF;
+    env.first_slot = 80;
+    end_slot = 8 * orbit_slots;
+    env.last_slot = end_slot + 2 * orbit_slots;
+    env.start_run(0, 1);
+    while (env.commit.dones != 1) env.wait_cycles(1);
+
+    // faults from orbit 2 on, some of them stopping a capture
+    for (longint slot = 2 * orbit_slots; slot < end_slot; slot++) begin
+      if (env.window_open(slot) || env.rng.below(1000) >= 3) continue;
+      fault_at(slot, env.rng.below(TbLinks), env.rng.chance(50) ? FaultMisalign : FaultSkipBeat);
+      fault_slots.push_back(slot);
+    end
+
+    // a first capture stopped with SPY_LEN still 0, then ranges at the entry count
+    spy_control(SpyArm);
+    while (env.spy_ring.size() < 20) env.wait_cycles(4);
+    spy_settle();
+    spy_control(SpyStop);
+    spy_settle();
+    spy_control(SpyRead);
+    spy_control(SpyPlay);
+    entries = env.spy_ring.size();
+    ranges  = '{entries, 32'h401, entries + 3, 1, 0, entries + 1, entries - 3, 7};
+    for (int i = 0; i < 8; i += 2) begin
+      env.write(RegSpyStart, ranges[i]);
+      spy_write(RegSpyLen, ranges[i+1], ranges[i+1] > 1023 ? "SPY_LEN with high bits" : "SPY_LEN",
+                refused);
+      spy_settle();
+      spy_control(SpyRead);
+      while (env.spy_reading) env.wait_cycles(1);
+      spy_settle();
+      stop_mode = StopNone;
+      spy_control(SpyPlay);
+      stop_mode = StopDrawn;
+      while (env.play_active) env.wait_cycles(1);
+    end
+
+    // a capture past a ring wrap, read and replayed across the wrap
+    spy_control(SpyArm);
+    while (env.spy_total <= SpyDepth + 20) env.wait_cycles(4);
+    spy_settle();
+    spy_control(SpyStop);
+    spy_settle();
+    env.write(RegSpyStart, SpyDepth - 5);
+    env.write(RegSpyLen, 12);
+    spy_control(SpyRead);
+    spy_control(SpyArm);
+    spy_control(SpyRead);
+    spy_control(SpyPlay);
+    spy_control(SpyStop);
+    while (env.spy_reading) env.wait_cycles(1);
+    env.write(RegSpyLen, 40);
+    spy_settle();
+    stop_mode = StopNone;
+    spy_control(SpyPlay);
+    spy_control(SpyArm);
+    spy_control(SpyRead);
+    spy_control(SpyPlay);
+    stop_mode = StopDrawn;
+    while (env.play_active) env.wait_cycles(1);
+    env.write(RegSpyStart, SpyDepth - 20);
+    env.write(RegSpyLen, 30);
+    spy_settle();
+    stop_mode = StopAtLast;
+    spy_control(SpyPlay);
+    env.write(RegSpyStart, 3);
+    env.write(RegSpyLen, 40);
+    spy_settle();
+    stop_mode = StopBefore;
+    spy_control(SpyPlay);
+    stop_mode = StopDrawn;
+
+    while ((env.cycle - env.base) / 4 < end_slot) begin
+      int pick;
+      steps++;
+      spy_settle();
+      pick = env.rng.below(100);
+      if (pick < 10) spy_control(SpyArm | (env.rng.chance(50) ? SpyStopOnError : 0));
+      else if (pick < 18) begin
+        if (!env.play_active) spy_control(SpyStop | (env.spy_stop_on_error ? SpyStopOnError : 0));
+      end else if (pick < 36) spy_range_write();
+      else if (pick < 50) spy_control(SpyRead | (env.spy_stop_on_error ? SpyStopOnError : 0));
+      else if (pick < 62) spy_control(SpyPlay | (env.spy_stop_on_error ? SpyStopOnError : 0));
+      else if (pick < 68) spy_control(several_commands());
+      else if (pick < 72) spy_control(env.rng.chance(50) ? SpyStopOnError : 0);
+      else if (pick < 74) env.write(RegCtrl, CtrlEnable | CtrlCommit);
+      else if (pick < 80) spy_state_check();
+      else if (pick < 84) env.wait_cycles(400 + env.rng.below(800));
+      else env.wait_cycles(env.rng.below(200));
+    end
+
+    // a playback of a fresh capture, ended by the end of the run
+    spy_settle();
+    while (env.spy_reading || env.play_active) begin
+      env.wait_cycles(1);
+      spy_settle();
+    end
+    spy_control(SpyArm);
+    while (env.spy_ring.size() <= 40) env.wait_cycles(4);
+    spy_settle();
+    spy_control(SpyStop);
+    spy_settle();
+    env.check(env.spy_stopped && env.spy_ring.size() > 40, $sformatf(
+              "%0d entries captured for the last playback", env.spy_ring.size()));
+    length = 2 + env.rng.below(38);
+    env.write(RegSpyStart, env.rng.below(env.spy_ring.size()));
+    env.write(RegSpyLen, length);
+    play_slot = (env.cycle - env.base) / 4 + 8;
+    while (env.window_open(play_slot) || env.window_open(play_slot + length + 2)) play_slot++;
+    first = play_slot + 2;
+    last = play_last_slot(first, length);
+    stop_slot = play_slot + 4 + env.rng.below(int'(last - play_slot - 2));
+    stop_phase = env.rng.below(4);
+    env.last_slot = stop_slot;
+    command_at(RegSpyCtrl, SpyPlay, play_slot, env.rng.below(4));
+    env.check(env.play_active, "last playback refused");
+    command_at(RegCtrl, 0, stop_slot, stop_phase);
+    expected_replays += stop_slot >= last ? length : play_slots(first, stop_slot);
+    env.check(!env.play_active, "playback still runs after the end of the run");
+    env.wait_cycles(1);
+    read_free(RegSpyStatus, data, done);
+    env.check(done >= env.base + 4 * stop_slot + stop_phase + 3 && data[3] == 0, $sformatf(
+              "SPY_STATUS 0x%08h in cycle %0d, %0d cycles after the disable",
+              data,
+              done,
+              done - (env.base + 4 * stop_slot + stop_phase)
+              ));
+    env.wait_cycles(8);
+    env.read_check(RegIntCause, 32'h80, 32'h80, "SPY_DONE after the end of the run");
+
+    // with the run stopped, PLAY is refused and READ is not
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, 1);
+    spy_control(SpyPlay);
+    spy_control(SpyRead);
+    spy_settle();
+    while (env.spy_reading) env.wait_cycles(1);
+    env.wait_cycles(8);
+    spy_control(SpyArm);
+    env.drain();
+
+    print_summary();
+    foreach (spy_outcomes[what]) $display("  %-50s %0d", what, spy_outcomes[what]);
+    $display("%0d steps, %0d replayed decisions, %0d spy beats", steps, env.board.replayed,
+             env.spy_beats_checked);
+    env.check(env.board.replayed == expected_replays, $sformatf(
+              "%0d replayed decisions, the commands give %0d", env.board.replayed, expected_replays
+              ));
+    env.check(env.spy_beats_checked == expected_beats, $sformatf(
+              "%0d spy beats, the commands give %0d", env.spy_beats_checked, expected_beats));
+    required = '{
+        "several commands refused",
+        "no command accepted",
+        "ARM accepted",
+        "ARM while busy refused",
+        "STOP of a capture accepted",
+        "STOP while idle accepted",
+        "STOP in a readout accepted",
+        "STOP in a playback",
+        "STOP as the last entry is read",
+        "READ while not stopped refused",
+        "READ while busy refused",
+        "READ with SPY_LEN 0 refused",
+        "READ with SPY_START past the entries refused",
+        "READ with SPY_LEN above the entries refused",
+        "READ wrapping a partly filled ring accepted",
+        "READ wrapping a full ring accepted",
+        "PLAY while not stopped refused",
+        "PLAY while busy refused",
+        "PLAY with SPY_LEN 0 refused",
+        "PLAY with SPY_START past the entries refused",
+        "PLAY with SPY_LEN above the entries refused",
+        "PLAY with the run stopped refused",
+        "PLAY wrapping a partly filled ring accepted",
+        "PLAY wrapping a full ring accepted",
+        "SPY_LEN of 0 refused",
+        "SPY_LEN above 512 refused",
+        "SPY_LEN with high bits accepted"
+    };
+    foreach (required[i])
+      env.check(spy_outcomes.exists(required[i]), $sformatf("no case of %s", required[i]));
     check_latency();
     counters_check();
   endtask

@@ -26,3 +26,5 @@ TOP_TESTS += top:status_clear_meet
 TOP_TESTS += top:beat3_phase
 TOP_TESTS += top:commit_edges
 TOP_TESTS += top:spy_cancel
+TOP_TESTS += top:spy_random
+TOP_TESTS += top:link_error_meet

@@ -14,3 +14,6 @@ TOP_TESTS += top_twr:run_start_edge
 TOP_TESTS += top_twr:status_clear_meet
 TOP_TESTS += top_twr:beat3_phase
 TOP_TESTS += top_twr:commit_edges
+TOP_TESTS += top_twr:spy_random
+TOP_TESTS += top_twr:spy_cancel
+TOP_TESTS += top_twr:link_error_meet
