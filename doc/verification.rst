@@ -171,6 +171,22 @@ vector, and it must equal its capture when no commit has completed since
 the capture was armed. The ``tready`` outputs are checked in every cycle
 of every top-level test.
 
+The spy model of the top-level testbench keeps the captured entries with
+their decisions from the reference model, oldest first. It predicts the
+outcome of every ``SPY_CTRL``, ``SPY_START`` and ``SPY_LEN`` write from the
+refusal rules of the interface specification, takes the range of an
+accepted ``READ`` or ``PLAY`` when the command completes, and wraps it at
+the number of entries held. Every readout beat is compared with the entry
+that the range selects, and every replayed decision is evaluated from the
+captured entry. A playback ends at its last entry, at a ``SPY_CTRL.STOP``
+or when ``CTRL.ENABLE`` is cleared, and the entries not yet read are
+dropped. The cycle in which ``SPY_STATUS.stopped`` is set, and the cycle
+in which a readout or playback leaves ``SPY_STATUS``, are free within the
+specification, so the tests poll for them and issue no command that
+depends on them in the cycles around them. ``LINK_ERROR`` is predicted in
+the cycle in which the alignment model sets the status bit, after an
+``INT_CAUSE`` clear of the same cycle.
+
 The top-level testbench takes the tree count as its ``NUM_TREES``
 parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
 trees, and a build with fewer trees loads the first trees of a case with
@@ -186,8 +202,9 @@ with few trees. Every top-level test was run at 4 and 128 trees. At 8 and
 32 trees every tower test other than the ``_xinit`` ones was run, and
 every object test except ``uc1``, ``uc3_random``, ``uc4_mon``,
 ``spy_start``, ``mon_stop``, ``lead3_resync`` and the ``_xinit`` ones,
-whose stimulus does not depend on the tree count. ``make test`` runs
-them at 128. The sizes differ in these tests:
+whose stimulus does not depend on the tree count. ``spy_random`` in both
+builds and ``top_twr:spy_cancel`` have been run at 128 trees only.
+``make test`` runs them at 128. The sizes differ in these tests:
 
 * ``uc2`` and ``uc2_resync`` use the longest window that is too short for
   the copy, ``(rows + 1) / 4`` crossings (65 at 128 trees, 3 at 4 trees).
@@ -223,7 +240,8 @@ Use case 3: misaligned IDs, missing beats,     ``top:uc3``, ``top:uc3_random`` a
 late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored events equal to
 within one orbit                               the planned set), ``top:lead3_resync``
 Use case 4: replay equality and rate counters  ``top:uc4``, ``top_twr:uc4``, ``top:uc4_mon``,
-against the model                              ``top:spy_commit``
+against the model                              ``top:spy_commit``, ``top:spy_random``,
+                                               ``top_twr:spy_random``
 Use case 5: accuracy on the fitted ensemble,   ``top:uc5``
 list of differing events
 Equal pT values in the sort                    ``top:directed`` (all 16 equal, equal pairs
@@ -305,7 +323,30 @@ Test                         What it checks                                     
                              with a commit pending that then completes, and one
                              ended by clearing ``CTRL.ENABLE`` and followed by an
                              accepted ``ARM``, each with ``SPY_DONE`` and
-                             ``SPY_STATUS``
+                             ``SPY_STATUS``. The replayed decisions are those of
+                             the spy model's playback end rule
+``top_twr:spy_cancel``       the same in the tower build                                8
+``top:spy_random``           random ``SPY_CTRL`` commands (one, none or several),       19
+                             ``SPY_START`` and ``SPY_LEN`` values at and past the
+                             entry count, ``SPY_LEN`` of 0, above 512 and with bit
+                             10 set, with traffic, faults and commits. Every access
+                             outcome, readout beat and replayed decision is
+                             compared with the spy model, and the replay and beat
+                             counts with those that the accepted commands give.
+                             Ranges wrap on partly filled and full rings. A
+                             playback ends at its last entry or at a ``STOP`` in a
+                             drawn slot and phase (the cycle of the last entry
+                             included), and the last one ends when ``CTRL.ENABLE``
+                             is cleared. A ``STOP`` during a readout leaves it to
+                             run to its last beat. Each refusal rule and each kind
+                             of end must occur
+``top_twr:spy_random``       the same in the tower build                                13
+``top:link_error_meet``      an ``INT_CAUSE`` clear of ``LINK_ERROR`` completing one    10
+                             cycle before, in, and one and two cycles after the cycle
+                             in which a misaligned record sets its link status (the
+                             cycle after its last beat). The cause reads set
+                             afterwards unless the clear completed after that cycle
+``top_twr:link_error_meet``  the same in the tower build                                8.2
 ``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
                              read cycle: that event gets its decision and counts in
                              ``EVENT_COUNT``, no later slot is read, and a new run

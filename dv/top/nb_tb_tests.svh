@@ -1564,7 +1564,7 @@ class nb_tests;
     if (TbBuild == BuildTower) env.lead[0] = 1;
     env.send_links = 4'hF;
     env.first_slot = 80;
-    end_slot = 8 * orbit_slots;
+    end_slot = 7 * orbit_slots;
     env.last_slot = end_slot + 2 * orbit_slots;
     env.start_run(0, 1);
     while (env.commit.dones != 1) env.wait_cycles(1);
