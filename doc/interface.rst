@@ -711,7 +711,8 @@ Bit   Cause            Set when
 0     COMMIT_DONE      a commit copy finished
 1     COMMIT_ABORT     a quiet window ended with a commit pending and
                        its last row not written
-2     LINK_ERROR       any link status bit 0 to 4 became set
+2     LINK_ERROR       any link status bit 0 to 4 became set, in the
+                       cycle after the bit
 3     EVENT_ERROR      an errored live event was read
 4     RESYNC           a restart (or the run start) took effect
 5     MON_SNAPSHOT     a monitor window ended and its snapshot is ready

@@ -340,7 +340,7 @@ class nb_env;
       apb.current.copy_at_access = commit.copying;
     board.step(cycle, decisions.sample(), out_delay);
     spy_sample();
-    // a link flag raises LINK_ERROR in its own cycle, after any clear of that cycle
+    // a link flag raises LINK_ERROR in the cycle after its own, after any clear of that cycle
     while (link_error_at.size() != 0 && link_error_at[0] <= cycle) begin
       cause_seen[IrqLinkError] = 1;
       void'(link_error_at.pop_front());
@@ -677,7 +677,7 @@ class nb_env;
         change_cycle, link, fresh, sticky, errors
     )) begin
       if (fresh != 0) begin
-        link_error_at.push_back(change_cycle);
+        link_error_at.push_back(change_cycle + 1);
         link_error_last = change_cycle;
       end
     end

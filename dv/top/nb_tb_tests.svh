@@ -1470,8 +1470,8 @@ class nb_tests;
     env.write(RegIntCause, 32'hC0);
   endtask
 
-  // LINK_ERROR rises in the flag cycle of a record, the cycle after its last beat, and a clear
-  // completing in that cycle leaves it set
+  // LINK_ERROR rises in the cycle after the flag cycle of a record, which is the cycle after its
+  // last beat, and a clear completing in that cycle leaves it set
   task link_error_clear(int extra);
     int     link;
     longint slot;
@@ -1486,8 +1486,8 @@ class nb_tests;
     flag  = env.base + 4 * slot - 1 - 4 * env.lead[link];
     clear = flag + extra;
     command_at(RegIntCause, 32'h04, (clear - env.base) / 4, int'((clear - env.base) % 4));
-    wait (env.cycle >= flag + 1);
-    env.check(env.cause_seen[IrqLinkError] == (extra <= 0) && env.link_error_last == flag,
+    wait (env.cycle >= flag + 3);
+    env.check(env.cause_seen[IrqLinkError] == (extra <= 1) && env.link_error_last == flag,
               $sformatf(
               "model LINK_ERROR %0d after a clear %0d cycles after the flag cycle, flagged in %0d",
               env.cause_seen[IrqLinkError],
