@@ -63,8 +63,15 @@ module nb_ram_sp #(
 
 `endif
 
-  `NB_ASSERT_KNOWN(enable_known, ce_i, clk_i, 1'b1)
-  `NB_ASSERT(write_needs_enable, we_i |-> ce_i, clk_i, 1'b1)
-  `NB_ASSERT(address_known, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  // A unit whose reset is low from time zero resets its flops only at the first edge in
+  // simulation, so the pins are checked from the second edge on.
+`ifndef SYNTHESIS
+  logic checked_q = 1'b0;
+  always_ff @(posedge clk_i) checked_q <= 1'b1;
+`endif
+
+  `NB_ASSERT_KNOWN(enable_known, ce_i, clk_i, checked_q)
+  `NB_ASSERT(write_needs_enable, we_i |-> ce_i, clk_i, checked_q)
+  `NB_ASSERT(address_known, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, checked_q)
 
 endmodule
