@@ -65,7 +65,7 @@ The test command is `make ci`. It runs, in order:
 | `make test` | every unit and top-level test, with assertions on |
 | `make formal` | the SymbiYosys proofs, and their concurrent forms in Verilator |
 | `make mutants` | the planted test bugs against the tests of their units |
-| `make coverage` | line, branch and cover point coverage of the RTL over every test, from `verilator_coverage`'s own summary |
+| `make coverage` | line, branch and cover point coverage of the RTL over every test, each source point counted once, from the data of `make test` |
 
 `.ci/run` installs the Debian packages it uses and calls `make ci`, which
 runs the targets one at a time and prints the time of each. The
@@ -76,8 +76,7 @@ run outside CI. `make synth` synthesizes the tree engine once and both
 tops at 128 trees around it. `make pnr` runs the flow unit by unit from
 one configuration and one SDC. `nb_tree` at 32 trees is assembled from 8
 hardened tree engines, because it does not fit one flat run on a 24 GB
-machine. `nb_feat` is set up to be assembled from its sub-blocks in the
-same way, which first needs its sine-table reads split into blocks (see
+machine. `nb_feat` is assembled from its sub-blocks in the same way (see
 the known issues). Every other unit is laid out flat and whole. `make gate` runs the 8-tree netlist of the object build in
 Icarus, and three tests of the top-level testbench on the 4-tree netlist of
 the tower build in Verilator (see `syn/results.rst`).
@@ -97,8 +96,8 @@ the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; the event run fails with unknown bits 3:0 of the trigger word in 10 of 20 decisions (see known issues) | `make -C syn gate-obj` |
-| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` pass on the RTL before the registered APB requests, with models of the three sequential cells (see known issues) | `make -C syn gate-top` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the registered APB read data) | `make -C syn gate-obj` |
+| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (RTL before the registered APB read data, see known issues) | `make -C syn gate-top` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | 909 of 990 line points (91.8 %), 1,281 of 1,344 branch points (95.3 %), every cover point hit; each module parameterization is counted apart | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 47 rows: 43 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 16 of 16 proved (8 by PDR, 8 by k-induction), bank selection of `nb_tree`, `nb_acc` and `nb_dec` among them; both reach checks find their trace within 90 cycles; the concurrent forms pass in 23 of 23 simulation runs | `make formal` |
@@ -110,62 +109,72 @@ Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
 - `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
-  `nb_csr` on the current RTL. The first layout of `nb_spy` stopped in
-  clock tree synthesis: hold repair reached its buffer limit with -37.9 ps
-  left (from -102.7 ps) on the write data of the payload macros, which the
-  unit's input port drives directly, so the port's 40 ps minimum delay
-  meets the macro's 50 ps hold time. The payload needs a register in front
-  of the macros. `nb_mdl` writes its shadow macros from its input port
-  (`shd_wdata_i`) in the same way and is likely to fail the same check.
-  `nb_lnk`, `nb_dec`, `nb_mdl`, `nb_tree` and `nb_feat` have not been laid
-  out. `nb_tree` at 32 trees is assembled from 8 tree engines laid out as
-  blocks (power grid and routing up to M5). The set-up was run up to pin
-  placement around the engine's floorplan abstract, and the engine's own
-  block layout (about 48,000 cells, several hours and about 14 GB) has not
-  been run. A flat engine run was stopped in global routing, because a
-  flat engine cannot serve as a block. `nb_feat` cannot be built from
-  blocks until `nb_feat_mht` (80,040 cells, almost all of it the eight
-  table reads) is split and the 4,096-bit sine table no longer crosses a
-  block boundary. See `syn/results.rst`.
+  `nb_csr` on earlier copies of the RTL (`syn/results.rst` says what has
+  changed since), and NB_MDL_LAYOUT. `nb_spy` was not laid out again after
+  its first layout stopped on the hold of its payload macros, which its
+  input port drove directly; every macro pin of `nb_spy`, `nb_mdl` and
+  `nb_dec` is now driven from a flop. `nb_lnk`, `nb_dec`, `nb_tree` and
+  `nb_feat` have not been laid out. `nb_tree` at 32 trees is assembled
+  from 8 tree engines laid out as blocks; the engine's block layout (about
+  51,000 instances) was stopped after 70 minutes in the pin access step of
+  global routing, which had reached 20,000 instances in 46 minutes on a
+  loaded machine, so it needs a run of several hours of its own.
+  `nb_feat` is now built from blocks that take no parameter and are each
+  under 21,000 cells; its set-up was run to pin placement around their
+  floorplan abstracts, and none of them has been laid out.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
-  been run. `make synth` keeps the tree engine as its own module.
-- `make -C syn gate-obj` fails on the current RTL: the 8-tree object
-  netlist leaves reset from X with every control output known, but in the
-  event run 10 of 20 decisions carry unknown bits 3:0 of the trigger word
-  in Icarus. The same run passed 20 of 20 on the RTL before the registered
-  APB requests of `nb_csr` and the changes merged with them, which pass
-  every RTL test. The cause has not been found, and `make gate` stops there
-  before `gate-top`.
-- The top-level testbench runs on a netlist only in the tower build at 4
-  trees (`top_twr:uc3_tower`, `top_twr:uc4`, `top_twr:unmapped`, by
-  `make -C syn gate-top`). There the three sequential ASAP7 cells are
-  replaced by models written from their liberty functions, because
-  Verilator 5.052 simulates the platform's flop models wrongly once an
-  asynchronous reset has changed. The object build's netlist runs only in
-  the Icarus benches of `make -C syn gate-obj`. `gate-top` with all three
-  tests has not run as one make run (`uc4` ran on the simulator it built),
-  and it ran on the RTL before the registered APB requests.
-- Some top-level tests assume 128 trees. At 4 trees `top_twr:directed`
-  and `top_twr:uc2` fail because the scores cannot reach saturation and a
-  13-row model copies inside the windows meant to abort it.
-  `top_twr:commit_resync` at 4 trees ran 15 minutes without ending and was
-  stopped. It was written for the 128-tree copy, which is long enough for
-  its restart to abort it, and the cause at 4 trees was not looked into.
-- Both tops show -1.4 ps of hold slack at BC after synthesis, on a write
-  port of the output delay register file, before any hold repair.
-- The top-level testbench stops with a request to adjust the test when a
-  `SPY_CTRL` command completes in phase 3 of a slot. No test does this.
-- The top-level testbench expects no decision for the event read in the
-  cycle in which a `CTRL.ENABLE` clear completes, while its own alignment
-  model reads that event. No test does this, because the disable of every
-  test lands after the read.
-- The bank-selection proof of `nb_tree` compares the unit with a copy of
-  the same RTL, so its node comparisons, gather and node selects, leaf
-  select and the bus path of the record fields other than the leaves and
-  class tag are checked only in simulation. `nb_acc` is proved at 4 trees
-  only, and replayed events (the captured due vector, prescale counters,
-  word and accept of `nb_dec`) are not part of any proof. See the formal
-  verification document.
-- The gate-level macro models (`dv/gate/nb_gate_macros.sv`) hold the read
-  data of a RAM after a cycle without a read, while the RTL wrapper's model
-  and the macro give unknown data.
+  been run. `make synth` keeps the tree engine as its own module. The tops
+  at 128 trees were last synthesized before the macro pins were
+  registered, and then showed -1.4 ps of hold slack at BC before
+  placement on a write port of the output delay register file.
+- The gate-level runs (`make -C syn gate-obj` and `gate-top`) passed on
+  the RTL before the registered APB read data and the enabling resync
+  write, and were not repeated after them. The top-level testbench runs on
+  a netlist only in the tower build at 4 trees (`uc3_tower`, `uc4`,
+  `unmapped`), with the three sequential ASAP7 cells replaced by models
+  written from their liberty functions, because Verilator 5.052 simulates
+  the platform's flop models wrongly once an asynchronous reset has
+  changed.
+- `tb_top.sv` sets the tree count of the RTL by `defparam`, so that one
+  instance serves both the RTL and the netlist, which takes no parameter.
+- `make test` runs the top-level tests at 128 trees only. Every one passes
+  at 4 trees, and most at 8 and 32 trees, in runs outside CI.
+- The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
+  did not finish in 15 minutes, so the mapping of trees onto engines rests
+  on the leaf proof, and no trace from reset reaches the walk check, so
+  its planted faults failed only in the induction step. `nb_acc` is
+  proved at 4 and 16 trees, and 128 trees rest on an argument in the
+  formal verification document. The replay proof covers `nb_dec` alone;
+  the spy's capture and hand-over of the due vector are checked only in
+  simulation. Under a load average near 30 the longest proof took 942 s
+  of its 1,200 s limit.
+- A spy readout cannot be cancelled: a consumer that never asserts
+  `spy_tready_i` keeps `ARM`, `READ` and `PLAY` refused until reset. The
+  specification says a readout runs to its last beat.
+- The specification leaves open when `SPY_STATUS.stopped` sets and when
+  `reading` and `playing` clear at a normal end, whether an `ARM` between
+  a capture stop and `stopped` raises `SPY_STOPPED`, where the ring
+  restarts after a second `ARM`, and what a resync restart does to a
+  playback. The top-level tests avoid those cycles and cases.
+- A `MODEL_DATA` word never written reads as unknown in simulation, and a
+  commit of a partly written model puts unknown values into the banks. The
+  specification does not say what such words hold.
+- Weaknesses found by reading the RTL and not yet addressed: one reset
+  synchronizer drives the asynchronous reset of every flop, with no reset
+  distribution stage for a die of this size; every clock gate has its test
+  enable tied low, so the gated flops cannot be scanned; the monitor, spy
+  and sine-table register reads run from `apb_paddr_i` through another
+  unit and back to the read data flop of `nb_csr` in one cycle, which the
+  unit-by-unit layout times only through the port budgets, and
+  `apb_paddr_i` reaches `apb_pslverr_o` on a path that is false but has no
+  constraint; three assertions restate the assignment they follow
+  (`nb_rst_sync`, `nb_fsel`, `nb_mon`); the register map is spread over
+  four files; several widths and reserved ranges are written as numbers;
+  names of the form `shd_`, `pb_`, `fv_` and `evt_` are abbreviations; and
+  the stage register of valid, phase and bank is written out at each stage
+  of `nb_fsel`, `nb_tree_engine` and `nb_tree`.
+- A `LINK_STATUS` bit that is already set and is set again in the
+  completion cycle of its clear stays set without a new `LINK_ERROR`
+  cause, because the link unit sees the clear one cycle later. The
+  specification's "became set" does not decide this case, and no test
+  drives it.
