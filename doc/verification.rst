@@ -566,8 +566,8 @@ Row   Unit   Kind      File                    Outcome
 58    feat   data      ``nb_feat.sv``          killed by ``unit/feat:dphi_edges``
 ====  =====  ========  ======================  ========================================
 
-The run reported 47 rows, 43 killed, 4 survivors (one waived, three
-proved equivalent) and no errors, in 214 s under ``.ci/run``, with the
+The run reported 52 rows, 48 killed, 4 survivors (one waived, three
+proved equivalent) and no errors, in 372 s under ``.ci/run``, with the
 tests of each row stopping at its first kill, on an 8-core machine shared
 with a layout.
 

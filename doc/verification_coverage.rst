@@ -145,8 +145,9 @@ Results
 -------
 
 The data below is that of a run of ``make coverage`` under ``.ci/run``
-from a fresh clone, over every test of ``make test`` (194 instrumented
-tests, all passing), with a layout running on the same machine. The
+from a fresh clone, which merged the data of the ``make test`` run before
+it (234 instrumented tests, all passing), with a layout running on the
+same machine. The
 source figures were counted from that run's merged data by
 ``dv/coverage_count.py``, and the per-specialization figures are the
 tool's summary of the same data.
@@ -154,16 +155,18 @@ tool's summary of the same data.
 ==============  ====================  ==========================  ======
 Type            Source points hit     Per specialization          Target
 ==============  ====================  ==========================  ======
-Line            338 of 339 (99.7 %)   909 of 990 (91.8 %)         90 %
-Branch          458 of 460 (99.6 %)   1,281 of 1,344 (95.3 %)     90 %
-Cover point     16 of 16              42 of 49                    all
+Line            372 of 373 (99.7 %)   1,027 of 1,112 (92.4 %)     90 %
+Branch          501 of 504 (99.4 %)   1,435 of 1,492 (96.2 %)     90 %
+Cover point     18 of 18              48 of 59                    all
 ==============  ====================  ==========================  ======
 
 The source points not hit in that run are the ``else if`` arm that
 saturates a missing-HT sum at its negative limit (``nb_feat_mht.sv``,
 function ``saturate_feature``, one line and one branch point) and the
 implicit ``else`` of the write enable in ``nb_ram_2p.sv``, whose only
-user, the output delay line, writes in every cycle. Most of the
+user, the output delay line, writes in every cycle, and the tail-row branch
+of ``copy_row`` in ``nb_mdl.sv``, which the tool counts at the call that
+forms the macro address, where only tree rows are ever passed. Most of the
 per-specialization points not hit belong to the copy of ``nb_csr`` that
 the resync bench (``unit/resync``) builds with parameters of its own and
 of which it drives only the resync path.

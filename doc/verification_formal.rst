@@ -22,9 +22,9 @@ one for the simulation runs, and fails unless all of them pass. A proof
 that fails, times out or ends undecided counts as a failure, and so does
 a reach task that does not find its trace. The limit was set at twice
 the longest time then seen on a loaded machine (``nb_core:epoch_obj``,
-543 s), because every proof shares the cores with the others. In the run
-of the results table below, at a load average near 30, the longest proof
-took 942 s, so a more heavily loaded machine can reach the limit.
+543 s), because every proof shares the cores with the others. In one
+run at a load average near 30 the longest proof took 942 s, so a more
+heavily loaded machine can reach the limit.
 
 Harnesses
 ---------
@@ -347,39 +347,38 @@ its output register.
 Results
 -------
 
-Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) on an
-8-core machine shared with other builds and a layout run, with a load
-average of 27 to 31 throughout. Every time is about 3 to 8 times what the
-same proof takes on a quiet machine (the walk proof took 107 s alone on a
-machine with a load average near 20, and the replay proof 85 s). The
-whole target took 1,205 s, set by the concurrent forms.
+Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) under
+``.ci/run`` from a fresh clone, on an 8-core machine shared with a layout
+run. The whole target took 559 s, set by the concurrent forms. In an
+earlier run of the same proofs with a load average of 27 to 31 throughout,
+the target took 1,205 s and the longest proof (``leaf_8``) 942 s.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            869       reached
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            401       reached
-nb_core latency_obj        abc pdr          unbounded                     142       pass
-nb_core order_obj          abc pdr          unbounded                     190       pass
-nb_core epoch_obj          abc pdr          unbounded                     876       pass
-nb_core latency_twr        abc pdr          unbounded                     110       pass
-nb_core order_twr          abc pdr          unbounded                     141       pass
-nb_core epoch_twr          abc pdr          unbounded                     302       pass
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          72        pass
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          14        pass
-nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          12        pass
-nb_tree fold_4             abc pdr          unbounded                     652       pass
-nb_tree fold_8             abc pdr          unbounded                     937       pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   942       pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    315       pass
-nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    813       pass
-nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          294       pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          178       pass
-nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          345       pass
-nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          118       pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          77        pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          42        pass
-sva                        verilator        28 tests                      1,205     pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            357       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            166       reached
+nb_core latency_obj        abc pdr          unbounded                     52        pass
+nb_core order_obj          abc pdr          unbounded                     63        pass
+nb_core epoch_obj          abc pdr          unbounded                     404       pass
+nb_core latency_twr        abc pdr          unbounded                     35        pass
+nb_core order_twr          abc pdr          unbounded                     44        pass
+nb_core epoch_twr          abc pdr          unbounded                     243       pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          24        pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          6         pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          7         pass
+nb_tree fold_4             abc pdr          unbounded                     266       pass
+nb_tree fold_8             abc pdr          unbounded                     365       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   409       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    165       pass
+nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    303       pass
+nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          125       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          72        pass
+nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          94        pass
+nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          21        pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          21        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          13        pass
+sva                        verilator        28 tests                      559       pass
 =========================  ===============  ============================  ========  =======
 
 The reach tasks are bounded searches that stop at the first trace, found
@@ -466,7 +465,7 @@ Bench           Tests
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
 message in its log. In the run of the results table all 28 tests passed,
-in 1,205 s with the builds, which started from an empty build folder.
+in 559 s with the builds, which started from an empty build folder.
 
 Limits
 ------

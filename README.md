@@ -98,10 +98,10 @@ the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the registered APB read data) | `make -C syn gate-obj` |
 | Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (RTL before the registered APB read data, see known issues) | `make -C syn gate-top` |
-| Line and branch coverage | at least 90 % of points, every cover point hit | 909 of 990 line points (91.8 %), 1,281 of 1,344 branch points (95.3 %), every cover point hit; each module parameterization is counted apart | `make coverage` |
-| Planted test bugs | every one killed or proved equivalent, at most two waived | 47 rows: 43 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
-| Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 16 of 16 proved (8 by PDR, 8 by k-induction), bank selection of `nb_tree`, `nb_acc` and `nb_dec` among them; both reach checks find their trace within 90 cycles; the concurrent forms pass in 23 of 23 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 1,485 s on 8 cores shared with a layout and a synthesis run (lint 23 s, elab 129 s, test 459 s, formal 259 s, mutants 214 s, coverage 401 s) | `.ci/run` (`make ci`) |
+| Line and branch coverage | at least 90 % of points, every cover point hit | 372 of 373 line points (99.7 %), 501 of 504 branch points (99.4 %), 18 of 18 cover points, each source point counted once (1,027 of 1,112 and 1,435 of 1,492 counted per parameterization) | `make coverage` |
+| Planted test bugs | every one killed or proved equivalent, at most two waived | 52 rows: 48 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
+| Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 20 of 20 proved (8 by PDR, 12 by k-induction), among them bank selection of `nb_tree`, `nb_acc` and `nb_dec`, the leaves of `nb_tree` against a walk of the record at 4 trees, `nb_acc` at 16 trees and the replay path of `nb_dec`; both reach checks find their trace within 90 cycles; the concurrent forms pass in 28 of 28 simulation runs | `make formal` |
+| CI run time | about 30 minutes | 2,006 s on 8 cores shared with a layout run (lint 26 s, elab 165 s, test 880 s, formal 559 s, mutants 372 s, coverage 4 s on the data of `make test`), over the target | `.ci/run` (`make ci`) |
 
 ## Known issues
 
