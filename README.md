@@ -137,6 +137,9 @@ by a test or by reasoning, with its reason.
   changed.
 - `tb_top.sv` sets the tree count of the RTL by `defparam`, so that one
   instance serves both the RTL and the netlist, which takes no parameter.
+- The last `.ci/run` took 2,006 s on 8 cores shared with a layout run,
+  above the half hour aimed at. `make test` (880 s, 234 tests built with
+  coverage) and `make formal` (559 s) take most of it.
 - `make test` runs the top-level tests at 128 trees only. Every one passes
   at 4 trees, and most at 8 and 32 trees, in runs outside CI.
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
