@@ -76,10 +76,11 @@ run outside CI. `make synth` synthesizes the tree engine once and both
 tops at 128 trees around it. `make pnr` runs the flow unit by unit from
 one configuration and one SDC. `nb_tree` at 32 trees is assembled from 8
 hardened tree engines, because it does not fit one flat run on a 24 GB
-machine. `nb_feat` is assembled from its sub-blocks in the same way (see
-the known issues). Every other unit is laid out flat and whole. `make gate` runs the 8-tree netlist of the object build in
-Icarus, and three tests of the top-level testbench on the 4-tree netlist of
-the tower build in Verilator (see `syn/results.rst`).
+machine, and `nb_feat` from its sub-blocks in the same way. Neither has
+been laid out yet (see the known issues). Every other unit is laid out
+flat and whole. `make gate` runs the 8-tree netlist of the object build
+in Icarus, and three tests of the top-level testbench on the 4-tree
+netlist of the tower build in Verilator (see `syn/results.rst`).
 
 ## Measured results
 
