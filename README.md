@@ -97,6 +97,7 @@ netlist of the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
+| Layout of `nb_mdl` | no negative setup or hold slack, no router violation, no slew violation | +680.0 / +36.5 ps at WC, +1086.2 / +16.9 ps at BC, 0 router violations, 3 maximum-slew violations (worst -1.1 ps), so the check fails | `make -C syn pnr-unit UNIT=nb_mdl` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the registered APB read data) | `make -C syn gate-obj` |
 | Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (RTL before the registered APB read data, see known issues) | `make -C syn gate-top` |
 | Line and branch coverage | at least 90 % of points, every cover point hit | 372 of 373 line points (99.7 %), 501 of 504 branch points (99.4 %), 18 of 18 cover points, each source point counted once (1,027 of 1,112 and 1,435 of 1,492 counted per parameterization) | `make coverage` |
@@ -111,7 +112,10 @@ by a test or by reasoning, with its reason.
 
 - `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
   `nb_csr` on earlier copies of the RTL (`syn/results.rst` says what has
-  changed since), and NB_MDL_LAYOUT. `nb_spy` was not laid out again after
+  changed since). The first layout of `nb_mdl` routed with no violation
+  and positive slack (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but
+  fails the check on three maximum-slew violations of at most 1.1 ps over
+  the 320 ps limit. `nb_spy` was not laid out again after
   its first layout stopped on the hold of its payload macros, which its
   input port drove directly; every macro pin of `nb_spy`, `nb_mdl` and
   `nb_dec` is now driven from a flop. `nb_lnk`, `nb_dec`, `nb_tree` and
