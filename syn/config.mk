@@ -81,6 +81,10 @@ endif
 # some paths by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN ?= 15
 
+# slew and load are repaired 10 % inside their limits, for the same reason
+export SLEW_MARGIN ?= 10
+export CAP_MARGIN ?= 10
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
