@@ -759,15 +759,29 @@ before the output delay.
 Capture
 ~~~~~~~
 
-Writing ``SPY_CTRL.ARM`` empties the ring and starts capture. While
-capturing, every live event read by the link receivers, errored or not, is
-placed at the next ring index. When the ring is full the oldest entry is
-overwritten and ``SPY_FIRST`` advances. Capture stops on ``SPY_CTRL.STOP``,
-or, when ``STOP_ON_ERROR`` is set, after the first errored event, which is
-the last entry captured. No event read after the stop is captured. When the
-decisions of the captured events have been written, ``SPY_STATUS.stopped``
-is set and ``SPY_STOPPED`` is raised. ``ARM`` while capturing restarts the
-capture with an empty ring.
+Writing ``SPY_CTRL.ARM`` empties the ring and starts capture. The ring
+restarts at index 0 on every ``ARM``, so ``SPY_FIRST`` reads 0 and the
+first event captured is placed at index 0, whatever an earlier capture
+left. While capturing, every live event read by the link receivers,
+errored or not, is placed at the next ring index. When the ring is full
+the oldest entry is overwritten and ``SPY_FIRST`` advances. Capture stops
+on ``SPY_CTRL.STOP``, or, when ``STOP_ON_ERROR`` is set, after the first
+errored event, which is the last entry captured. No event read after the
+stop is captured. ``ARM`` while capturing restarts the capture with an
+empty ring.
+
+After the stop the spy waits for the decisions of the captured events,
+and ``SPY_STATUS.capturing`` and ``SPY_STATUS.stopped`` both read 0 in
+that time. ``SPY_STATUS.stopped`` is set in cycle ``r + L``, where ``r``
+is the read cycle of the last event captured, or in the second cycle
+after the access cycle of the ``STOP`` if that is later. From that cycle
+every captured decision is in the ring. ``INT_CAUSE.SPY_STOPPED`` is set
+in the cycle after ``stopped``. An ``ARM`` that completes after the stop and
+before the cycle in which ``stopped`` is set abandons the stopped
+capture. Its decisions still in flight are not stored, ``stopped`` is not
+set and ``SPY_STOPPED`` is not raised for it, and the new capture starts
+as after any ``ARM``. An ``ARM`` that completes in the cycle in which
+``stopped`` is set comes after the stop, so ``SPY_STOPPED`` is raised.
 
 Readout
 ~~~~~~~
@@ -781,7 +795,10 @@ late, resync, model from bit 16 up), the link error bits in 27:24, the epoch
 in 39:32, accept in 40 and error in 41. Beat 17 holds the trigger word in
 bits 31:0 and the due vector in 63:32. A beat is transferred when
 ``spy_tvalid_o`` and ``spy_tready_i`` are both high, and the stream waits
-while ``spy_tready_i`` is low. ``SPY_DONE`` is raised after the last beat.
+while ``spy_tready_i`` is low. ``SPY_STATUS.reading`` is set from the
+cycle after the access cycle of the ``READ`` and clears in the cycle after
+the last beat is transferred. ``SPY_DONE`` is set one cycle after
+``reading`` clears.
 
 Playback
 ~~~~~~~~
@@ -795,18 +812,28 @@ crossing ID of the slot that reads it, its captured payload, cause bits
 and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
 by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
-at the same latency as a live event. ``SPY_DONE`` is raised when the last
-entry has been read. While playback runs, a pending commit does not
+at the same latency as a live event. ``SPY_STATUS.playing`` is set from
+the cycle after the access cycle of the ``PLAY`` and clears in the cycle
+after the read that takes the last entry, while the decisions of the last
+entries are still in flight. ``SPY_DONE`` is set one cycle after
+``playing`` clears. While playback runs, a pending commit does not
 start. A replayed decision equals the original when no commit has
 completed since the capture was armed. ``SPY_STATUS.committed`` tells
 software whether that holds: it is set by every completed commit and
 cleared by ``ARM``. The epoch alone cannot tell, because it wraps after
 256 commits.
 
+A resync restart does not end or pause a playback. Entries are replayed
+one per slot across the restart, each with the crossing of the slot that
+reads it, so an entry replayed in the first slot of the new numbering
+carries crossing 0. Slots in the quiet window of the new numbering are
+skipped as usual.
+
 A playback ends early on ``SPY_CTRL.STOP`` or when the run stops
 (``CTRL.ENABLE`` cleared). Entries not yet handed to the link receivers
-are dropped, ``SPY_STATUS.playing`` clears and ``SPY_DONE`` is raised as
-for a complete playback. Entries already handed over get their decisions.
+are dropped, ``SPY_STATUS.playing`` clears (in the cycle after the access
+cycle of a ``STOP``) and ``SPY_DONE`` is raised as for a complete
+playback. Entries already handed over get their decisions.
 A ``STOP`` acts from the next read, as other commands do, so an entry
 handed over in its access cycle is replayed, and a ``STOP`` completing in
 slot phase 3 drops the entry read for the next slot, which reads a live
@@ -909,4 +936,16 @@ Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, 
 Commit pending when a playback ends early            the copy starts by the usual window
                                                      rules, as after a complete playback
 ``SPY_CTRL`` write with two or more commands         refused, ``STOP_ON_ERROR`` unchanged
+``ARM`` between a capture stop and ``stopped``       the stopped capture is abandoned, no
+                                                     ``SPY_STOPPED``, its decisions in flight
+                                                     are not stored, and capture restarts at
+                                                     ring index 0
+``ARM`` in the cycle ``stopped`` is set              ``SPY_STOPPED`` is raised, and capture
+                                                     restarts at ring index 0
+``STOP`` between a capture stop and ``stopped``      does nothing
+``READ`` or ``PLAY`` as ``stopped`` is set           accepted, with the newest decision in
+                                                     the ring
+Resync restart during a playback                     the playback goes on, one entry per
+                                                     slot, with crossings from 0 after the
+                                                     restart and the new window skipped
 ==================================================  ======================================
