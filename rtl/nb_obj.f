@@ -25,6 +25,7 @@ rtl/nb_dec.sv
 rtl/nb_mon.sv
 rtl/nb_spy_regs.sv
 rtl/nb_spy_capture.sv
+rtl/nb_spy_range.sv
 rtl/nb_spy_readout.sv
 rtl/nb_spy_playback.sv
 rtl/nb_spy.sv

@@ -46,14 +46,8 @@ module nb_spy_playback
   logic playing_d;
   logic pb_wait_q;
   logic pb_wait_d;
-  spy_index_t pb_index_q;
-  spy_index_t pb_index_d;
-  spy_count_t pb_offset_q;
-  spy_count_t pb_offset_d;
-  spy_count_t pb_newest_q;
-  spy_count_t pb_newest_d;
-  spy_count_t pb_left_q;
-  spy_count_t pb_left_d;
+  spy_index_t pb_index;
+  spy_count_t pb_left;
   phase_t slot_phase_q;
   phase_t slot_phase_d;
   logic pb_read_d;
@@ -75,39 +69,34 @@ module nb_spy_playback
 
   // the entry is read in the last cycle of a slot and handed over at the next read
   assign present   = pb_data_q && playing_q && slot_start_i && !window_open_i;
-  assign play_done = present && (pb_left_q == spy_count_t'(1));
+  assign play_done = present && (pb_left == spy_count_t'(1));
 
   // a stop command or the end of the run cuts the playback short
   assign play_end  = playing_q && (play_done || stop_i || !running_i);
 
+  nb_spy_range u_range (
+      .clk_i,
+      .rst_ni,
+      .first_i,
+      .count_i,
+      .load_i  (play_i),
+      .start_i,
+      .len_i,
+      .step_i  (present),
+      .cancel_i(play_end),
+      .index_o (pb_index),
+      .left_o  (pb_left)
+  );
+
   always_comb begin
-    playing_d   = playing_q;
-    pb_wait_d   = pb_wait_q;
-    pb_index_d  = pb_index_q;
-    pb_offset_d = pb_offset_q;
-    pb_newest_d = pb_newest_q;
-    pb_left_d   = pb_left_q;
+    playing_d = playing_q;
+    pb_wait_d = pb_wait_q;
     if (play_i) begin
-      playing_d   = 1'b1;
-      pb_wait_d   = 1'b1;
-      pb_index_d  = first_i + start_i;
-      pb_offset_d = spy_count_t'(start_i);
-      pb_newest_d = count_i - 1'b1;
-      pb_left_d   = len_i;
+      playing_d = 1'b1;
+      pb_wait_d = 1'b1;
     end else begin
       if (slot_start_i) begin
         pb_wait_d = 1'b0;
-      end
-      if (present) begin
-        pb_left_d = pb_left_q - 1'b1;
-        // past the newest entry, back to the oldest
-        if (pb_offset_q == pb_newest_q) begin
-          pb_offset_d = '0;
-          pb_index_d  = first_i;
-        end else begin
-          pb_offset_d = pb_offset_q + 1'b1;
-          pb_index_d  = pb_index_q + 1'b1;
-        end
       end
       if (play_end) begin
         playing_d = 1'b0;
@@ -127,10 +116,6 @@ module nb_spy_playback
     if (!rst_ni) begin
       playing_q    <= 1'b0;
       pb_wait_q    <= 1'b0;
-      pb_index_q   <= '0;
-      pb_offset_q  <= '0;
-      pb_newest_q  <= '0;
-      pb_left_q    <= '0;
       slot_phase_q <= '0;
       pb_read_q    <= 1'b0;
       pb_data_q    <= 1'b0;
@@ -138,19 +123,15 @@ module nb_spy_playback
     end else begin
       playing_q    <= playing_d;
       pb_wait_q    <= pb_wait_d;
-      pb_index_q   <= pb_index_d;
-      pb_offset_q  <= pb_offset_d;
-      pb_newest_q  <= pb_newest_d;
-      pb_left_q    <= pb_left_d;
       slot_phase_q <= slot_phase_d;
       pb_read_q    <= pb_read_d;
       pb_data_q    <= pb_read_q;
-      pb_half_q    <= pb_index_q[SpyIndexWidth-1];
+      pb_half_q    <= pb_index[SpyIndexWidth-1];
     end
   end
 
   assign playing_o = playing_q;
-  assign index_o = pb_index_q;
+  assign index_o = pb_index;
   assign read_o = pb_read_q;
   assign done_o = play_end;
   assign pb_valid_o = present;
@@ -202,8 +183,7 @@ module nb_spy_playback
   `NB_ASSERT(due_fifo_bound, due_count_q <= (DuePtrWidth + 1)'(DueSlots))
   `NB_ASSERT(due_pop_non_empty, pb_due_valid_o |-> due_count_q != '0)
   `NB_ASSERT(due_count_matches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
-  `NB_ASSERT(playing_has_entries, playing_q |-> pb_left_q != '0)
-  `NB_ASSERT(offset_in_range, playing_q |-> pb_offset_q <= pb_newest_q)
+  `NB_ASSERT(playing_has_entries, playing_q == (pb_left != '0))
   `NB_ASSERT(play_ends_with_run, playing_q && !running_i |=> !playing_q)
   `NB_ASSERT(play_ends_on_stop, playing_q && stop_i |=> !playing_q)
   `NB_ASSERT_KNOWN(state_known, {playing_q, pb_wait_q, pb_read_q, pb_data_q, slot_phase_q,

@@ -59,11 +59,10 @@ module nb_spy_readout
   `NB_ASSERT_INIT(bank_is_beats, BeatsPerBank == 4)
 
   logic reading_q;
-  spy_index_t rd_index_q;
-  spy_count_t rd_offset_q;
-  spy_count_t rd_newest_q;
+  spy_index_t rd_index;
   logic [ChunkIndexWidth-1:0] rd_chunk_q;
-  spy_count_t rd_left_q;
+  spy_count_t rd_left;
+  logic rd_step;
   spy_count_t out_left_q;
   logic rd_issue;
   logic issue_q;
@@ -83,46 +82,42 @@ module nb_spy_readout
   logic read_done;
 
   // issue, five chunks per entry: four payload banks, then the decision words
-  assign rd_issue = reading_q && (rd_left_q != '0)
+  assign rd_issue = reading_q && (rd_left != '0)
       && ((fifo_count_q + ChunkCountWidth'(issue_q)) < ChunkCountWidth'(ChunkSlots));
+  assign rd_step = rd_issue && (rd_chunk_q == ChunkIndexWidth'(ChunkInfo));
+
+  nb_spy_range u_range (
+      .clk_i,
+      .rst_ni,
+      .first_i,
+      .count_i,
+      .load_i  (read_i),
+      .start_i,
+      .len_i,
+      .step_i  (rd_step),
+      .cancel_i(1'b0),
+      .index_o (rd_index),
+      .left_o  (rd_left)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reading_q     <= 1'b0;
-      rd_index_q    <= '0;
-      rd_offset_q   <= '0;
-      rd_newest_q   <= '0;
       rd_chunk_q    <= '0;
-      rd_left_q     <= '0;
       out_left_q    <= '0;
       issue_q       <= 1'b0;
       issue_chunk_q <= '0;
       issue_half_q  <= 1'b0;
     end else begin
       if (read_i) begin
-        reading_q   <= 1'b1;
-        rd_index_q  <= first_i + start_i;
-        rd_offset_q <= spy_count_t'(start_i);
-        rd_newest_q <= count_i - 1'b1;
-        rd_chunk_q  <= '0;
-        rd_left_q   <= len_i;
-        out_left_q  <= len_i;
+        reading_q  <= 1'b1;
+        rd_chunk_q <= '0;
+        out_left_q <= len_i;
       end else begin
-        if (rd_issue) begin
-          if (rd_chunk_q == ChunkIndexWidth'(ChunkInfo)) begin
-            rd_chunk_q <= '0;
-            rd_left_q  <= rd_left_q - 1'b1;
-            // past the newest entry, back to the oldest
-            if (rd_offset_q == rd_newest_q) begin
-              rd_offset_q <= '0;
-              rd_index_q  <= first_i;
-            end else begin
-              rd_offset_q <= rd_offset_q + 1'b1;
-              rd_index_q  <= rd_index_q + 1'b1;
-            end
-          end else begin
-            rd_chunk_q <= rd_chunk_q + 1'b1;
-          end
+        if (rd_step) begin
+          rd_chunk_q <= '0;
+        end else if (rd_issue) begin
+          rd_chunk_q <= rd_chunk_q + 1'b1;
         end
         if (transfer && spy_tlast_o) begin
           out_left_q <= out_left_q - 1'b1;
@@ -133,7 +128,7 @@ module nb_spy_readout
       end
       issue_q       <= rd_issue;
       issue_chunk_q <= rd_chunk_q;
-      issue_half_q  <= rd_index_q[SpyIndexWidth-1];
+      issue_half_q  <= rd_index[SpyIndexWidth-1];
     end
   end
 
@@ -141,9 +136,9 @@ module nb_spy_readout
     assign payload_read_o[b] = rd_issue && (rd_chunk_q == ChunkIndexWidth'(b));
   end
 
-  assign decision_read_o = rd_issue && (rd_chunk_q == ChunkIndexWidth'(ChunkInfo));
+  assign decision_read_o = rd_step;
   assign reading_o = reading_q;
-  assign index_o = rd_index_q;
+  assign index_o = rd_index;
 
   // chunk select from the macro outputs
   always_comb begin
@@ -258,8 +253,8 @@ module nb_spy_readout
                    issue_q && !pop && (fifo_count_q == ChunkCountWidth'(ChunkSlots)))
   `NB_ASSERT_NEVER(chunk_fifo_underflow, pop && (fifo_count_q == '0))
   `NB_ASSERT(issue_only_reading, rd_issue |-> reading_q && !read_i)
-  `NB_ASSERT(entries_left_ordered, reading_q |-> rd_left_q <= out_left_q)
-  `NB_ASSERT(offset_in_range, reading_q |-> rd_offset_q <= rd_newest_q)
+  `NB_ASSERT(entries_left_ordered, reading_q |-> rd_left <= out_left_q)
+  `NB_ASSERT(issue_ends_first, !reading_q |-> rd_left == '0)
   `NB_ASSERT(tlast_every_entry,
              transfer |-> spy_tlast_o == (check_beat_q == EntryBeatWidth'(EntryBeats - 1)))
   `NB_ASSERT(records_within_len, transfer && spy_tlast_o |-> check_records_q < check_len_q)
