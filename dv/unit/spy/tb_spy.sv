@@ -7,6 +7,8 @@ module tb_spy;
   localparam int DecisionDelay = 20;
   localparam int PlaybackDueDelay = 18;
   localparam int Watchdog = 200000;
+  // L of the build, whose decision before the output delay comes L - 2 cycles after the read
+  localparam int Latency = DecisionDelay + 2;
 
   // dut signals
   logic                          clk = 1'b0;
@@ -96,6 +98,7 @@ module tb_spy;
   int               slot_base = 0;
   int               slot_count = 0;
   int               crossing = 0;
+  int               restart_slot = -1;
   int               orbit_len = 64;
   int               quiet_start = 0;
   int               quiet_len = 0;
@@ -121,6 +124,7 @@ module tb_spy;
 
   // readout sink
   int               tready_percent = 100;
+  int               tready_force = -1;
   logic      [63:0] expect_beats             [$];
   bit               expect_last              [$];
   bit               prev_wait = 1'b0;
@@ -192,7 +196,8 @@ module tb_spy;
     running = run_plan && rst_n;
     slot_start = running && ((cur - slot_base) % SlotCycles == 0);
     if (slot_start) begin
-      if (slot_count > 0) crossing = (crossing + 1) % orbit_len;
+      if (slot_count == restart_slot) crossing = 0;
+      else if (slot_count > 0) crossing = (crossing + 1) % orbit_len;
       slot_count++;
     end
     window_open = running && in_window(crossing);
@@ -231,6 +236,7 @@ module tb_spy;
     reg_addr = 12'(acc_addr);
     reg_wdata = acc_data;
     tready = rng.below(100) < tready_percent;
+    if (tready_force >= 0) tready = tready_force[0];
   endfunction
 
   // the event of this slot, live or replayed as nb_lnk would make it
@@ -287,8 +293,9 @@ module tb_spy;
       void'(expect_last.pop_front());
       if (expect_beats.size() == 0) begin
         mdl.reading = 1'b0;
-        done_from   = cur + 1;
-        done_until  = cur + 2;
+        mdl.reading_end = cur;
+        done_from = cur + 1;
+        done_until = cur + 1;
       end
     end
   endfunction
@@ -317,8 +324,9 @@ module tb_spy;
         pb_left--;
         if (pb_left == 0) begin
           mdl.playing = 1'b0;
-          done_from   = cur + 1;
-          done_until  = cur + 2;
+          mdl.playing_end = cur;
+          done_from = cur + 1;
+          done_until = cur + 1;
         end
       end
     end else begin
@@ -335,7 +343,7 @@ module tb_spy;
 
   // interrupt pulses of cycle cur
   function automatic void check_pulses();
-    int bound;
+    int due;
     if (done) begin
       dones_seen++;
       checks++;
@@ -346,16 +354,19 @@ module tb_spy;
       fail("done pulse missing");
       done_until = -1;
     end
-    bound = (mdl.last_decision > mdl.stop_cycle ? mdl.last_decision : mdl.stop_cycle) + 3;
+    // stopped at r + L for the last event read in cycle r, or two cycles after the stop
+    due = mdl.stop_cycle + 2;
+    if (mdl.last_decision >= 0 && mdl.last_decision - DecisionDelay + Latency > due) begin
+      due = mdl.last_decision - DecisionDelay + Latency;
+    end
     if (stopped) begin
       stops_seen++;
       stopped_cycle = cur;
       checks++;
       if (mdl.state != ModelDrain) fail("stopped pulse without a stop");
-      if (cur <= mdl.last_decision) fail("stopped before the last decision was written");
-      if (cur > bound) fail("stopped pulse late");
+      else if (cur != due) fail($sformatf("stopped pulse in cycle %0d, expected %0d", cur, due));
       mdl.state = ModelStopped;
-    end else if (mdl.state == ModelDrain && cur > bound) begin
+    end else if (mdl.state == ModelDrain && cur >= due) begin
       fail("stopped pulse missing");
       mdl.state = ModelStopped;
     end
@@ -437,11 +448,12 @@ module tb_spy;
 
   // entries not yet replayed are dropped, and the end is signalled as for a full playback
   function automatic void cancel_playback();
-    mdl.playing   = 1'b0;
+    mdl.playing = 1'b0;
+    mdl.playing_end = cur;
     pb_skip_first = 1'b0;
     pb_cancels++;
     done_from  = cur + 1;
-    done_until = cur + 2;
+    done_until = cur + 1;
   endfunction
 
   task automatic run(int cycles);
@@ -536,6 +548,11 @@ module tb_spy;
       "range_edges": test_range_edges();
       "playback_cancel": test_playback_cancel();
       "register_rules": test_register_rules();
+      "stop_timing": test_stop_timing();
+      "arm_in_drain": test_arm_in_drain();
+      "ring_restart": test_ring_restart();
+      "status_end": test_status_end();
+      "playback_restart": test_playback_restart();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

@@ -97,6 +97,10 @@ package tb_spy_pkg;
     int           stop_cycle              = -1;
     bit           committed               = 1'b0;
 
+    // a readout or playback still shows as running in the cycle of its last beat or hand-over
+    int           reading_end             = -10;
+    int           playing_end             = -10;
+
     // an event read in cycle r shows in the status registers from cycle r + 2
     int           capture_cycle           = -10;
     int           count_before            = 0;
@@ -117,6 +121,8 @@ package tb_spy_pkg;
       stop_cycle = -1;
       capture_cycle = -10;
       committed = 1'b0;
+      reading_end = -10;
+      playing_end = -10;
     endfunction
 
     function int range_index(int k);
@@ -128,8 +134,12 @@ package tb_spy_pkg;
       return (len == 0) || (start >= count) || (len > count);
     endfunction
 
-    function bit busy();
-      return reading || playing;
+    function bit reading_at(int cycle);
+      return reading || (cycle == reading_end);
+    endfunction
+
+    function bit playing_at(int cycle);
+      return playing || (cycle == playing_end);
     endfunction
 
     // expected answer of one access; returns the error flag
@@ -138,7 +148,13 @@ package tb_spy_pkg;
       int shown_count;
       int shown_first;
       model_state_e shown_state;
+      bit shown_reading;
+      bit shown_playing;
+      bit busy_now;
       rdata = 0;
+      shown_reading = reading_at(cycle);
+      shown_playing = playing_at(cycle);
+      busy_now = shown_reading || shown_playing;
       shown_count = count;
       shown_first = first;
       shown_state = state;
@@ -156,10 +172,10 @@ package tb_spy_pkg;
           cmds = (data & CtrlArm ? 1 : 0) + (data & CtrlStop ? 1 : 0) + (data & CtrlRead ? 1 : 0)
               + (data & CtrlPlay ? 1 : 0);
           if (cmds > 1) return 1'b1;
-          if ((data & CtrlArm) && busy()) return 1'b1;
-          if ((data & CtrlRead) && (state != ModelStopped || busy() || range_refused()))
+          if ((data & CtrlArm) && busy_now) return 1'b1;
+          if ((data & CtrlRead) && (state != ModelStopped || busy_now || range_refused()))
             return 1'b1;
-          if ((data & CtrlPlay) && (state != ModelStopped || busy() || range_refused() || !running))
+          if ((data & CtrlPlay) && (state != ModelStopped || busy_now || range_refused() || !running))
           begin
             return 1'b1;
           end
@@ -168,8 +184,8 @@ package tb_spy_pkg;
         AddrStatus: begin
           if (!write) begin
             rdata = (shown_state == ModelRun ? 1 : 0) | (shown_state == ModelStopped ? 2 : 0)
-                | (reading ? 4 : 0) | (playing ? 8 : 0) | (committed ? StatusCommitted : 0)
-                | (shown_count << 16);
+                | (shown_reading ? 4 : 0) | (shown_playing ? 8 : 0)
+                | (committed ? StatusCommitted : 0) | (shown_count << 16);
           end
           return 1'b0;
         end

@@ -669,3 +669,310 @@ task automatic test_register_rules();
   check_eq("beats", beats_seen, (20 + 12) * BeatsPerEntry);
   check_eq("done pulses", dones_seen, 4);
 endtask
+
+// the cycle in which a capture stop completes, from the read of its last event and the stop
+function automatic int stop_due(int stop_access);
+  int due = stop_access + 2;
+  if (mdl.last_decision >= 0 && mdl.capture_cycle + Latency > due)
+    due = mdl.capture_cycle + Latency;
+  return due;
+endfunction
+
+task automatic wait_until(int cycle);
+  while (cur + 1 < cycle) step();
+endtask
+
+// SPY_STATUS in the last cycle of the drain and in the cycle in which stopped is set
+task automatic expect_stopped_at(int due, string what);
+  wait_until(due - 1);
+  check_eq({what, ": draining"}, mdl.state, ModelDrain);
+  access (1'b0, AddrStatus);
+  check_eq({what, ": read before the stop completes"}, acc_cycle, due - 1);
+  check_eq({what, ": capturing and stopped before"}, acc_rdata[1:0], 0);
+  access (1'b0, AddrStatus);
+  check_eq({what, ": stopped set"}, acc_rdata[1:0], 2);
+  check_eq({what, ": stopped pulse"}, stopped_cycle, due);
+endtask
+
+task automatic wait_read_cycle_next();
+  while ((cur + 1 - slot_base) % SlotCycles != 0) step();
+endtask
+
+task automatic test_stop_timing();
+  int due;
+  int last_read;
+  start_run();
+  error_percent = 0;
+
+  // a stop in a read cycle, whose event is the last one captured
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(12);
+  wait_read_cycle_next();
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("stop in a read cycle captures", mdl.capture_cycle, acc_cycle);
+  due = acc_cycle + Latency;
+  check_eq("rule for a stop in a read cycle", stop_due(acc_cycle), due);
+  expect_stopped_at(due, "stop in a read cycle");
+  check_ring(13, 0);
+
+  // a stop in slot phase 2, with READ refused in the last drain cycle and accepted when stopped
+  access (1'b1, AddrStart, 14);
+  access (1'b1, AddrLen, 1);
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(14);
+  wait_read_cycle_next();
+  step();
+  last_read = cur;
+  step();
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("stop in phase 2", (acc_cycle - slot_base) % SlotCycles, 2);
+  due = last_read + Latency;
+  check_eq("rule for a stop in phase 2", stop_due(acc_cycle), due);
+  wait_until(due - 1);
+  expect_refused(AddrCtrl, CtrlRead);
+  check_eq("read refused in the last drain cycle", acc_cycle, due - 1);
+  access (1'b1, AddrCtrl, CtrlRead);
+  check_eq("read accepted as stopped is set", acc_err, 0);
+  check_eq("stopped pulse after a phase 2 stop", stopped_cycle, due);
+  wait_readout();
+
+  // nothing in flight: two cycles after the stop, and a second stop in the drain changes nothing
+  access (1'b1, AddrCtrl, CtrlArm);
+  live_traffic = 1'b0;
+  run(Latency + 8);
+  access (1'b1, AddrCtrl, CtrlStop);
+  due = acc_cycle + 2;
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("second stop accepted", acc_err, 0);
+  access (1'b0, AddrStatus);
+  check_eq("stopped set two cycles after the stop", acc_rdata[1:0], 2);
+  check_eq("stopped pulse with nothing in flight", stopped_cycle, due);
+
+  // a stop one cycle before the last decision leaves, so two cycles after the stop is later
+  live_traffic = 1'b1;
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(5);
+  live_traffic = 1'b0;
+  last_read = mdl.capture_cycle;
+  wait_until(last_read + Latency - 1);
+  access (1'b1, AddrCtrl, CtrlStop);
+  due = acc_cycle + 2;
+  check_eq("rule for a late stop", stop_due(acc_cycle), last_read + Latency + 1);
+  expect_stopped_at(due, "late stop");
+  check_ring(5, 0);
+  read_range(0, 5, 100);
+
+  // a stop on error, with PLAY refused in the last drain cycle and accepted when stopped
+  live_traffic = 1'b1;
+  access (1'b1, AddrStart, 9);
+  access (1'b1, AddrLen, 1);
+  access (1'b1, AddrCtrl, CtrlArm | CtrlStopOnError);
+  error_at = live_events + 9;
+  while (mdl.state == ModelRun) step();
+  error_percent = 50;
+  due = mdl.capture_cycle + Latency;
+  wait_until(due - 1);
+  expect_refused(AddrCtrl, CtrlPlay | CtrlStopOnError);
+  access (1'b1, AddrCtrl, CtrlPlay | CtrlStopOnError);
+  check_eq("play accepted as stopped is set", acc_err, 0);
+  check_eq("stopped pulse after an errored event", stopped_cycle, due);
+  wait_playback();
+  check_eq("entries replayed", pb_entries, 1);
+  check_eq("stopped pulses", stops_seen, 5);
+  check_eq("done pulses", dones_seen, 3);
+endtask
+
+// an ARM between a capture stop and stopped abandons the stop
+task automatic test_arm_in_drain();
+  int due;
+  int pulses;
+  start_run();
+  error_percent = 10;
+
+  // ARM in the last drain cycle: no stopped pulse, no decision of the old capture is stored
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(40);
+  wait_read_cycle_next();
+  access (1'b1, AddrCtrl, CtrlStop);
+  due = acc_cycle + Latency;
+  wait_until(due - 1);
+  access (1'b1, AddrCtrl, CtrlArm);
+  check_eq("arm in the drain accepted", acc_err, 0);
+  check_eq("arm in the last drain cycle", acc_cycle, due - 1);
+  access (1'b0, AddrStatus);
+  check_eq("capturing after the arm, ring empty", acc_rdata, 1);
+  expect_read(AddrFirst, 0);
+  run(2 * Latency);
+  check_eq("no stopped pulse for the abandoned capture", stops_seen, 0);
+  // a stored decision of the old capture would shift every decision of the new one
+  run_events(3);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(mdl.count, 0);
+  read_range(0, mdl.count, 100);
+  check_eq("stopped pulse of the new capture", stops_seen, 1);
+
+  // ARM in the cycle after the stop, with a stop on error
+  error_percent = 0;
+  access (1'b1, AddrCtrl, CtrlArm | CtrlStopOnError);
+  error_at = live_events + 20;
+  while (mdl.state == ModelRun) step();
+  access (1'b1, AddrCtrl, CtrlArm | CtrlStopOnError);
+  check_eq("arm after an error stop accepted", acc_err, 0);
+  run_events(30);
+  check_eq("no stopped pulse after the error stop", stops_seen, 1);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(30, 0);
+  read_range(0, 30, 80);
+
+  // ARM in the cycle in which stopped is set: the stop completes first
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(10);
+  wait_read_cycle_next();
+  access (1'b1, AddrCtrl, CtrlStop);
+  due = acc_cycle + Latency;
+  pulses = stops_seen;
+  wait_until(due);
+  access (1'b1, AddrCtrl, CtrlArm);
+  check_eq("arm as stopped is set accepted", acc_err, 0);
+  check_eq("stopped pulse with the arm", stopped_cycle, due);
+  check_eq("stopped pulses with the arm", stops_seen, pulses + 1);
+  run_events(7);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+  check_ring(7, 0);
+  read_range(0, 7, 100);
+  check_eq("stopped pulses", stops_seen, 4);
+endtask
+
+// every ARM starts the ring at index 0
+task automatic test_ring_restart();
+  int armed;
+  start_run();
+  error_percent = 10;
+  capture(700);
+  check_ring(Entries, 188);
+
+  // a rearm while a wrapped capture runs
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(600);
+  run(2);
+  access (1'b0, AddrFirst);
+  check_eq("oldest entry of the running capture", acc_rdata, 600 - Entries);
+  access (1'b1, AddrCtrl, CtrlArm);
+  armed = live_events;
+  expect_read(AddrStatus, 1);
+  expect_read(AddrFirst, 0);
+
+  // 520 or so events from index 0 leave the oldest at index 8 or so
+  run_events(520);
+  access (1'b1, AddrCtrl, CtrlStop);
+  armed = live_events - armed;
+  wait_stopped();
+  check_eq("events captured", armed >= 520, 1);
+  check_ring(Entries, armed - Entries);
+  read_range(0, 20, 100);
+  read_range(500, 20, 100);
+
+  // an arm after a stopped wrapped capture, then fewer events than the ring holds
+  capture(100);
+  check_ring(100, 0);
+  read_range(90, 20, 100);
+  check_eq("beats", beats_seen, 60 * BeatsPerEntry);
+endtask
+
+// reading and playing clear in the cycle after the last beat and the last hand-over
+task automatic test_status_end();
+  int total;
+  start_run();
+  error_percent = 10;
+  capture(30);
+
+  for (int k = 0; k < 2; k++) begin
+    access (1'b1, AddrStart, 4);
+    access (1'b1, AddrLen, 2);
+    access (1'b1, AddrCtrl, CtrlRead);
+    check_eq("read accepted", acc_err, 0);
+    access (1'b0, AddrStatus);
+    check_eq("reading in the cycle after the read", acc_rdata[2], 1);
+    // hold the last beat back, then let it go in a known cycle
+    total = beats_seen + 2 * BeatsPerEntry;
+    while (beats_seen < total - 1) step();
+    tready_force = 0;
+    run(3);
+    check_eq("last beat waiting", tvalid, 1);
+    tready_force = 1;
+    if (k == 0) begin
+      expect_refused(AddrCtrl, CtrlArm);
+      tready_force = -1;
+      check_eq("last beat in the refused cycle", beats_seen, total);
+      access (1'b0, AddrStatus);
+      check_eq("reading cleared after the last beat", acc_rdata[2], 0);
+    end else begin
+      access (1'b0, AddrStatus);
+      tready_force = -1;
+      check_eq("last beat in the read cycle", beats_seen, total);
+      check_eq("reading in the cycle of the last beat", acc_rdata[2], 1);
+      access (1'b1, AddrCtrl, CtrlRead);
+      check_eq("read accepted after the last beat", acc_err, 0);
+    end
+    wait_readout();
+  end
+
+  for (int k = 0; k < 2; k++) begin
+    start_play(10, 3);
+    access (1'b0, AddrStatus);
+    check_eq("playing in the cycle after the play", acc_rdata[3], 1);
+    while (pb_entries < 2) step();
+    wait_read_cycle_next();
+    if (k == 0) begin
+      expect_refused(AddrCtrl, CtrlArm);
+      check_eq("last entry in the refused cycle", pb_entries, 3);
+      access (1'b0, AddrStatus);
+      check_eq("playing cleared after the last entry", acc_rdata[3], 0);
+    end else begin
+      access (1'b0, AddrStatus);
+      check_eq("last entry in the read cycle", pb_entries, 3);
+      check_eq("playing in the cycle of the last entry", acc_rdata[3], 1);
+      access (1'b1, AddrCtrl, CtrlPlay);
+      check_eq("play accepted after the last entry", acc_err, 0);
+    end
+    wait_playback();
+  end
+  check_eq("beats", beats_seen, 6 * BeatsPerEntry);
+  check_eq("entries replayed in the last playback", pb_entries, 3);
+  check_eq("done pulses", dones_seen, 6);
+endtask
+
+// a restart of the crossing numbering neither ends nor pauses a playback
+task automatic test_playback_restart();
+  int skipped;
+  start_run();
+  error_percent = 10;
+  orbit_len = 200;
+  quiet_start = 0;
+  quiet_len = 3;
+  capture(60);
+
+  // a restart into the quiet window of the new numbering
+  check_eq("old window behind", crossing > 10 && crossing < 100, 1);
+  start_play(0, 50);
+  while (pb_entries < 10) step();
+  skipped = pb_skipped;
+  restart_slot = slot_count + 2;
+  while (slot_count <= restart_slot) step();
+  check_eq("restart slot numbered 0", crossing, 0);
+  check_eq("playing across the restart", playing, 1);
+  while (pb_entries < 20) step();
+  check_eq("slots skipped in the new window", pb_skipped - skipped, 3);
+
+  // a restart without a window
+  quiet_len = 0;
+  restart_slot = slot_count + 1;
+  wait_playback();
+  check_eq("entries replayed", pb_entries, 50);
+  check_eq("slots skipped", pb_skipped - skipped, 3);
+  check_eq("done pulses", dones_seen, 1);
+  check_eq("cancels", pb_cancels, 0);
+endtask
