@@ -319,6 +319,7 @@ Module                Function
                       committed bit
 ``nb_spy_readout``    entry reads, a 2-chunk FIFO and the 64-bit stream
 ``nb_spy_playback``   entry reads in the slot timing and the due vector FIFO
+``nb_spy_range``      walk of a range for the readout and for the playback
 ====================  ======================================================
 
 The spy writes each captured event's payload into 4 banks of
@@ -349,11 +350,16 @@ starts in the read cycle of its first slot. The stored due vector is
 handed to ``nb_dec`` through a small FIFO when the replayed event's
 scores arrive.
 
-Readout and playback keep, beside the ring index, an offset from the
-oldest entry and the offset of the newest entry, latched when the command
-is accepted. When the offset reaches the newest entry, the next index is
-the oldest entry, so a range wraps at the entries captured with an
-equality compare and no modulo. The register checks keep ``SPY_START``
+Readout and playback each walk their range in an ``nb_spy_range``, which
+keeps the offset of the next entry from the oldest and the number of
+entries left, both loaded when the command is accepted. The ring index is
+the index of the oldest entry plus the offset, a 9-bit add in front of the
+macro address. When the offset reaches the newest entry, one below the
+entry count, the next offset is 0, so a range wraps at the entries
+captured with an equality compare and no modulo. The oldest index and
+the entry count are taken from the capture and not copied, because
+``ARM`` is refused while a readout or playback runs, so neither changes
+during a walk. An assertion in ``nb_spy_range`` checks it. The register checks keep ``SPY_START``
 below the entries captured and ``SPY_LEN`` at or below them, which the
 single wrap needs. A playback ends when its last entry is handed over, on
 an accepted ``STOP``, or when ``running_i`` falls. In each case the

@@ -105,7 +105,11 @@ Bench                  What it checks
                        ``READ`` and ``PLAY`` in the first stopped cycle,
                        ranges that end at, wrap past or reach beyond the entries
                        captured, playbacks ended by ``STOP`` and by the end of the
-                       run, command combinations and ``SPY_LEN`` values
+                       run, command combinations and ``SPY_LEN`` values, the cycle
+                       in which ``stopped`` is set after each kind of stop, an
+                       ``ARM`` in the drain and as ``stopped`` is set, the ring
+                       start after a rearm, the cycles in which ``reading`` and
+                       ``playing`` clear, and a playback across crossing restarts
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
@@ -180,10 +184,11 @@ the number of entries held. Every readout beat is compared with the entry
 that the range selects, and every replayed decision is evaluated from the
 captured entry. A playback ends at its last entry, at a ``SPY_CTRL.STOP``
 or when ``CTRL.ENABLE`` is cleared, and the entries not yet read are
-dropped. The cycle in which ``SPY_STATUS.stopped`` is set, and the cycle
-in which a readout or playback leaves ``SPY_STATUS``, are free within the
-specification, so the tests poll for them and issue no command that
-depends on them in the cycles around them. ``LINK_ERROR`` is predicted in
+dropped. The spy model does not predict the cycle in which
+``SPY_STATUS.stopped`` is set, or the cycle in which a readout or playback
+leaves ``SPY_STATUS``, so the tests poll for them and issue no command
+that depends on them in the cycles around them. The spy unit testbench
+checks those cycles. ``LINK_ERROR`` is predicted in
 the cycle in which the alignment model sets the status bit, after an
 ``INT_CAUSE`` clear of the same cycle.
 
