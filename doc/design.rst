@@ -215,32 +215,32 @@ before the output delay.
 The output delay line is two ``fakeregfile_64x64`` macros behind
 ``nb_ram_2p``, side by side, 64 entries of 128 bits. An entry holds the
 whole decision record, valid bit included, and one entry is written every
-cycle. Every macro pin is driven from a register in ``nb_dec_delay``, so
-no input port of ``nb_dec`` reaches a macro pin. A record is written in the
-cycle after it is formed, from a write register placed beside the macros.
-The read enable and read address are registered too, and the macro
-registers the address again, so the entry due in two cycles is addressed
-now, ``OUT_DELAY - 2`` entries behind the write pointer. The output
-register then takes one of four sources:
+cycle. Every macro pin is driven from a register, so no input port of
+``nb_dec`` reaches a macro pin. A record is written in the cycle after it
+is formed, from the early register, which also serves a distance of 1.
+The read enable and read address are registered in ``nb_dec_delay``, and
+the macro registers the address again, so the entry due in two cycles is
+addressed now, ``OUT_DELAY - 2`` entries behind the write pointer. The
+output register then takes one of four sources:
 
 =============  ===========================================================
 ``OUT_DELAY``  Source
 =============  ===========================================================
 0              the record of the current cycle, before the early register
 1              the early register
-2              a second register behind the write register, because the
+2              a second register behind the early register, because the
                entry due would be written in the cycle of its read, which
                the macro cannot return
 3 to 63        the macro read data
 =============  ===========================================================
 
-The write and address registers add no latency, because the read trails
-the write pointer by two entries fewer than the distance. A new ``OUT_DELAY`` applies to
-every record that enters the line in or after the cycle in which it
-changes, provided the last record before the change entered at least 64
-cycles earlier. This is the unit's form of the rule in the interface
-specification that ``OUT_DELAY`` is written only with no decision left in
-the line.
+The address registers add no latency, because the read trails the write
+pointer by two entries fewer than the distance. A new ``OUT_DELAY``
+applies to every record that enters the line in or after the cycle in
+which it changes, provided the last record before the change entered at
+least 64 cycles earlier. This is the unit's form of the rule in the
+interface specification that ``OUT_DELAY`` is written only with no
+decision left in the line.
 
 The macros have no reset and keep their contents through one. A flag
 and the write pointer tell whether the entry being read has been written

@@ -141,10 +141,9 @@ module nb_dec_delay_fv
       end
       if (fresh_q == '0) begin
         helper_first :
-        assert (!u_delay.write_valid_q && !u_delay.older_valid_q
+        assert (!held_valid_q && !u_delay.older_valid_q
                                && !u_delay.read_enable_q && !u_delay.read_q);
       end else begin
-        helper_write : assert (u_delay.write_valid_q == held_valid_q);
         helper_read_enable : assert (u_delay.read_enable_q == (distance_i > OutDelayWidth'(2)));
         helper_read_index :
         assert (u_delay.read_index_q == u_delay.write_index_q - distance_i + OutDelayWidth'(2));
@@ -158,9 +157,9 @@ module nb_dec_delay_fv
         helper_age : assert (fresh_q >= age_q);
       end
       if (armed_q && (age_q == AgeWidth'(1)) && (distance_i > OutDelayWidth'(1))) begin
-        helper_write_valid : assert (u_delay.write_valid_q == watch_valid_q);
+        helper_held_valid : assert (held_valid_q == watch_valid_q);
         if (watch_valid_q) begin
-          helper_write_data : assert (u_delay.write_data_q == watch_data_q);
+          helper_held_data : assert (held_data_q == watch_data_q);
         end
       end
       if (armed_q && (age_q == AgeWidth'(2)) && (distance_i == OutDelayWidth'(2))) begin

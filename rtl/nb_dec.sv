@@ -226,7 +226,7 @@ module nb_dec
     end
   end
 
-  // the line takes the early register as its record at distance 1
+  // the early register serves distance 1 and feeds the line macros
   nb_dec_delay #(
       .Width(RecordWidth)
   ) u_delay (

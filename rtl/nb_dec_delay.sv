@@ -10,7 +10,8 @@ module nb_dec_delay
     // record of this cycle
     input  logic                     valid_i,
     input  logic [        Width-1:0] data_i,
-    // the same record one cycle later, from the register of the caller
+    // the same record one cycle later, straight from a register of the caller, because it
+    // drives the write pins of the macros
     input  logic                     held_valid_i,
     input  logic [        Width-1:0] held_data_i,
     input  logic [OutDelayWidth-1:0] distance_i,
@@ -43,40 +44,29 @@ module nb_dec_delay
     end
   end
 
-  // write register beside the macros
-  // Records are written one cycle after they arrive, from flops placed beside the macros, so
-  // no input port of the unit reaches a macro pin. The entry written in a cycle holds the
-  // record of the cycle before. The second stage serves distance 2.
-  logic             write_valid_q;
-  logic [Width-1:0] write_data_q;
+  // held record again, for distance 2
   logic             older_valid_q;
   logic [Width-1:0] older_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_valid_q <= 1'b0;
       older_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= valid_i;
-      older_valid_q <= write_valid_q;
+      older_valid_q <= held_valid_i;
     end
   end
 
-  // record fields, no reset
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      write_data_q <= data_i;
-    end
-    if (write_valid_q) begin
-      older_data_q <= write_data_q;
+    if (held_valid_i) begin
+      older_data_q <= held_data_i;
     end
   end
 
   // read address two cycles ahead
-  // The address is registered here and again in the macro, so the entry due in two cycles is
-  // addressed now. A read returns the entry due in the next cycle, written distance - 1 cycles
-  // before that, so at distance 2 it would be written in the cycle of its read and the macros
-  // are read only at 3 and more.
+  // The address is registered here and again in the macro, and an entry holds the record of the
+  // cycle before its write, so the read addresses the entry written distance - 3 cycles ago. At
+  // distance 2 that entry would be written on the edge of its read, so the macros serve only
+  // distances of 3 and more.
   logic   read_enable_q;
   index_t read_index_q;
   logic   read_q;
@@ -104,7 +94,7 @@ module nb_dec_delay
   logic [LineWidth-1:0] write_line;
   logic [LineWidth-1:0] read_line;
 
-  assign write_line = LineWidth'({write_valid_q, write_data_q});
+  assign write_line = LineWidth'({held_valid_i, held_data_i});
 
   for (genvar m = 0; m < NumRams; m++) begin : g_ram
     nb_ram_2p #(
@@ -148,7 +138,6 @@ module nb_dec_delay
   `NB_ASSERT_KNOWN(distance_known, distance_i)
   `NB_ASSERT(held_valid_follows, held_valid_i == $past(valid_i))
   `NB_ASSERT(held_data_follows, held_valid_i |-> (held_data_i == $past(data_i)))
-  `NB_ASSERT(write_follows_held, write_valid_q == held_valid_i)
   `NB_ASSERT(line_read_known, read_q && filled |-> !$isunknown(read_line[Width]))
   `NB_ASSERT_KNOWN(valid_out_known, valid_o)
   `NB_ASSERT(data_out_known, valid_o |-> !$isunknown(data_o))
