@@ -52,7 +52,8 @@ nb_ttc_fv         ``nb_ttc``                   Reset first and disabled after it
                                                cycle after the enable falls.
 nb_dec_delay_fv   ``nb_dec_delay``, 5-bit      Reset first. ``OUT_DELAY`` held. The
                   record, the early register   harness holds the early register of
-                  of ``nb_dec``                ``nb_dec``, which serves a delay of 1.
+                  of ``nb_dec``                ``nb_dec``, which serves a delay of 1
+                                               and writes the macros.
 nb_tree_fv        ``nb_tree``, ``NUM_TREES``   Reset first and free after it. At most
                   = 4 and 8                    one feature vector per slot. Inputs
                                                change after a rising clock edge only.
@@ -88,6 +89,11 @@ nb_dec_replay_fv  ``nb_dec``                   As ``nb_dec_fv``. The stored due 
                                                cycle after, and no counter clear
                                                falls in either cycle.
 ================  ===========================  =========================================
+
+The two ``nb_dec`` harnesses take their ports, the instance of the unit
+and the reset-first assumption from two shared include files
+(``formal/nb_dec_fv_ports.svh`` and ``formal/nb_dec_fv_dut.svh``), so each
+harness file holds only its own assumptions and checks.
 
 In ``nb_core_fv`` every register, commit and playback request can be
 made over the free APB port. Because the macros are cut, shadow rows,

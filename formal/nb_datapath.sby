@@ -39,5 +39,7 @@ rtl ../rtl
 nb_cells_fv.sv
 nb_formal_pkg.sv
 nb_acc_fv.sv
+nb_dec_fv_ports.svh
+nb_dec_fv_dut.svh
 nb_dec_fv.sv
 nb_dec_replay_fv.sv

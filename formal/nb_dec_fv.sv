@@ -1,74 +1,23 @@
 module nb_dec_fv
   import nb_pkg::*;
 (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                                                 score_valid_i,
-    input score_vec_t                                           score_i,
-    input tag_t                                                 score_tag_i,
-    input model_wr_t                                            model_wr_i,
-    input logic       [        NumAlgos-1:0][PrescaleWidth-1:0] prescale_i,
-    input logic       [        NumAlgos-1:0]                    prescale_clear_i,
-    input logic                                                 counter_clear_i,
-    input algo_vec_t                                            mask_i,
-    input algo_vec_t                                            veto_i,
-    input algo_vec_t                                            default_word_i,
-    input logic                                                 default_accept_i,
-    input logic       [   OutDelayWidth-1:0]                    out_delay_i,
-    input logic                                                 pb_due_valid_i,
-    input algo_vec_t                                            pb_due_i,
-    input bank_t                                                watch_bank_i,
-    input logic       [$clog2(NumAlgos)-1:0]                    watch_algo_i
+    `include "nb_dec_fv_ports.svh"
+    input bank_t                        watch_bank_i,
+    input logic  [$clog2(NumAlgos)-1:0] watch_algo_i
 );
 
   localparam int unsigned AlgoWidth = $clog2(NumAlgos);
 
-  decision_t early;
-  algo_vec_t due;
-  algo_vec_t raw;
-  algo_vec_t pass;
-  decision_t dec;
+  `include "nb_dec_fv_dut.svh"
 
-  nb_dec u_dec (
-      .clk_i,
-      .rst_ni,
-      .score_valid_i,
-      .score_i,
-      .score_tag_i,
-      .model_wr_i,
-      .prescale_i,
-      .prescale_clear_i,
-      .counter_clear_i,
-      .mask_i,
-      .veto_i,
-      .default_word_i,
-      .default_accept_i,
-      .out_delay_i,
-      .pb_due_valid_i,
-      .pb_due_i,
-      .early_o(early),
-      .due_o  (due),
-      .raw_o  (raw),
-      .pass_o (pass),
-      .dec_o  (dec)
-  );
-
-  // reset first, and the watched bank and algorithm fixed from the start
-  logic                  started_q = 1'b0;
+  // watched bank and algorithm, fixed from the start
   bank_t                 watch_bank_q;
   logic  [AlgoWidth-1:0] watch_algo_q;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
     if (!started_q) begin
       watch_bank_q <= watch_bank_i;
       watch_algo_q <= watch_algo_i;
-    end
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume_reset_first : assume (!rst_ni);
     end
   end
 
