@@ -3,7 +3,7 @@
 module nb_dec_delay
   import nb_pkg::*;
 #(
-    parameter int unsigned Width = 127
+    parameter int unsigned Width = $bits(decision_t) - 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -25,6 +25,9 @@ module nb_dec_delay
   localparam int unsigned LineWidth = NumRams * RamWidth;
 
   typedef logic [OutDelayWidth-1:0] index_t;
+
+  // shortest distance served by the macros
+  localparam index_t LineDistance = index_t'(3);
 
   `NB_ASSERT_INIT(depth_matches_index, Depth == (1 << OutDelayWidth))
 
@@ -56,6 +59,7 @@ module nb_dec_delay
     end
   end
 
+  // record fields, no reset
   always_ff @(posedge clk_i) begin
     if (held_valid_i) begin
       older_data_q <= held_data_i;
@@ -77,8 +81,8 @@ module nb_dec_delay
       read_index_q  <= '0;
       read_q        <= 1'b0;
     end else begin
-      read_enable_q <= (distance_i > index_t'(2));
-      read_index_q  <= write_index_q - distance_i + index_t'(3);
+      read_enable_q <= (distance_i >= LineDistance);
+      read_index_q  <= write_index_q - distance_i + LineDistance;
       read_q        <= read_enable_q;
     end
   end
