@@ -85,11 +85,15 @@ module nb_dec
 
   assign bank = score_tag_i.bank;
 
+  function automatic logic cut_met(score_vec_t score, class_t class_index, score_t cut);
+    return $signed(score[class_index]) >= $signed(cut);
+  endfunction
+
   always_comb begin
     for (int a = 0; a < NumAlgos; a++) begin
-      cut_a_met[a] = $signed(score_i[class_a_q[bank][a]]) >= $signed(cut_a_q[bank][a]);
-      cut_b_met[a] = $signed(score_i[class_b_q[bank][a]]) >= $signed(cut_b_q[bank][a]);
-      raw[a]    = cut_a_met[a] && (!use_b_q[bank][a] || cut_b_met[a]);
+      cut_a_met[a] = cut_met(score_i, class_a_q[bank][a], cut_a_q[bank][a]);
+      cut_b_met[a] = cut_met(score_i, class_b_q[bank][a], cut_b_q[bank][a]);
+      raw[a]       = cut_a_met[a] && (!use_b_q[bank][a] || cut_b_met[a]);
     end
   end
 
@@ -100,7 +104,7 @@ module nb_dec
   crossing_t  cut_crossing_q;
   epoch_t     cut_epoch_q;
   algo_vec_t  raw_q;
-  algo_vec_t  pb_due_q;
+  algo_vec_t  playback_due_q;
   score_vec_t cut_score_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,8 +130,8 @@ module nb_dec
   // scores and the stored due vector ride along, no reset
   always_ff @(posedge clk_i) begin
     if (score_valid_i) begin
-      cut_score_q <= score_i;
-      pb_due_q    <= pb_due_i;
+      cut_score_q    <= score_i;
+      playback_due_q <= pb_due_i;
     end
   end
 
@@ -147,7 +151,7 @@ module nb_dec
   end
 
   // a replayed event decides with the due vector captured with it
-  assign due = cut_playback_q ? pb_due_q : due_live;
+  assign due = cut_playback_q ? playback_due_q : due_live;
 
   // counter update, live unerrored events only
   logic live;
@@ -197,7 +201,7 @@ module nb_dec
   logic      [RecordWidth-1:0] delay_record;
   logic                        early_valid_q;
   logic      [RecordWidth-1:0] early_record_q;
-  algo_vec_t                   due_q;
+  algo_vec_t                   due_out_q;
   algo_vec_t                   raw_out_q;
   algo_vec_t                   pass_out_q;
   logic                        dec_valid_q;
@@ -217,7 +221,7 @@ module nb_dec
   always_ff @(posedge clk_i) begin
     if (early_d.valid) begin
       early_record_q <= early_d[RecordWidth-1:0];
-      due_q          <= due;
+      due_out_q      <= due;
       raw_out_q      <= raw_q;
       pass_out_q     <= pass;
     end
@@ -242,7 +246,7 @@ module nb_dec
   );
 
   assign early_o = decision_t'({early_valid_q, early_record_q});
-  assign due_o   = due_q;
+  assign due_o   = due_out_q;
   assign raw_o   = raw_out_q;
   assign pass_o  = pass_out_q;
   assign dec_o   = decision_t'({dec_valid_q, dec_record_q});
@@ -273,7 +277,7 @@ module nb_dec
   `NB_ASSERT(dec_known, dec_o.valid |-> !$isunknown(dec_o))
   `NB_ASSERT(error_word, early_errored |-> (early_o.word == $past(default_word_i)))
   `NB_ASSERT(error_accept, early_errored |-> (early_o.accept == $past(default_accept_i)))
-  `NB_ASSERT(veto_blocks_accept, early_clean && $past(veto) |-> !early_o.accept)
+  `NB_ASSERT(veto_on_raw, early_clean && |(raw_o & $past(veto_i & ~mask_i)) |-> !early_o.accept)
   `NB_ASSERT(early_follows_scores, score_valid_i |-> ##(LatDec) early_o.valid)
   `NB_ASSERT(delay_zero_passes, (out_delay_i == '0) && $stable(out_delay_i)
                                 |-> dec_o.valid == early_o.valid)
