@@ -811,8 +811,9 @@ A ``STOP`` acts from the next read, as other commands do, so an entry
 handed over in its access cycle is replayed, and a ``STOP`` completing in
 slot phase 3 drops the entry read for the next slot, which reads a live
 record. After ``CTRL.ENABLE`` is cleared no slot is read, and
-``SPY_STATUS.playing`` reads 0 at the latest in the third cycle after the
-access cycle of the write.
+``SPY_STATUS.playing`` is 0 at the latest from the third cycle after the
+access cycle of the write. A read whose setup phase falls in that cycle or
+later reads 0, because the status is sampled in the setup phase.
 
 Ranges
 ~~~~~~
