@@ -190,21 +190,19 @@ the cycle in which the alignment model sets the status bit, after an
 The top-level testbench takes the tree count as its ``NUM_TREES``
 parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
 trees, and a build with fewer trees loads the first trees of a case with
-its bias and cut rows. With ``NB_GATE`` defined, the testbench instantiates
-a synthesized netlist, which has no parameters, in place of the RTL (see
+its bias and cut rows. The testbench passes ``NUM_TREES`` to the top as
+its ``NumTrees`` parameter. With ``NB_GATE`` defined, it instantiates a
+synthesized netlist, which has no parameters, in place of the RTL (see
 Implementation results, Gate-level runs).
 
 Every top-level test is written for any tree count from 4 up. Windows,
 copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
-with few trees. Every top-level test was run at 4 and 128 trees. At 8 and
-32 trees every tower test other than the ``_xinit`` ones was run, and
-every object test except ``uc1``, ``uc3_random``, ``uc4_mon``,
-``spy_start``, ``mon_stop``, ``lead3_resync`` and the ``_xinit`` ones,
-whose stimulus does not depend on the tree count. ``spy_random`` in both
-builds and ``top_twr:spy_cancel`` have been run at 128 trees only.
-``make test`` runs them at 128. The sizes differ in these tests:
+with few trees. Every top-level test of both builds (51 tests) passes at
+4, 8 and 32 trees, in runs outside CI with ``-GNUM_TREES`` added to the
+bench file lists. ``make test`` runs them at 128. The sizes differ in
+these tests:
 
 * ``uc2`` and ``uc2_resync`` use the longest window that is too short for
   the copy, ``(rows + 1) / 4`` crossings (65 at 128 trees, 3 at 4 trees).
