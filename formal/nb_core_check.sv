@@ -152,7 +152,7 @@ bind nb_core nb_core_check #(
     .Build(Build)
 ) u_core_check (
     .clk_i,
-    .rst_n,
+    .rst_n(rst_sync_n),
     .evt_read,
     .evt_valid,
     .evt_tag,

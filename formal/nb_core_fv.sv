@@ -39,6 +39,7 @@ module nb_core_fv
   ) u_core (
       .clk_i,
       .rst_ni,
+      .test_mode_i  (1'b0),
       .lnk_tdata_i,
       .lnk_tuser_i,
       .lnk_tlast_i,

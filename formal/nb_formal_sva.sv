@@ -756,7 +756,7 @@ bind nb_core nb_core_sva #(
     .Build(Build)
 ) u_core_sva (
     .clk_i,
-    .rst_n,
+    .rst_n(rst_sync_n),
     .evt_read,
     .evt_valid,
     .evt_tag,

@@ -47,17 +47,19 @@ module nb_tree_fv
   nb_tree #(
       .NumTrees(NumTrees)
   ) u_tree (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .fv_valid_i  (fv_valid),
-      .fv_i        (fv),
-      .fv_tag_i    (fv_tag),
-      .model_wr_i  (model_wr),
-      .leaf_valid_o(leaf_valid),
-      .leaf_phase_o(leaf_phase),
-      .leaf_o      (leaf),
-      .leaf_class_o(leaf_class),
-      .leaf_tag_o  (leaf_tag)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .engine_rst_ni({NumEngines{rst_n}}),
+      .test_mode_i  (1'b0),
+      .fv_valid_i   (fv_valid),
+      .fv_i         (fv),
+      .fv_tag_i     (fv_tag),
+      .model_wr_i   (model_wr),
+      .leaf_valid_o (leaf_valid),
+      .leaf_phase_o (leaf_phase),
+      .leaf_o       (leaf),
+      .leaf_class_o (leaf_class),
+      .leaf_tag_o   (leaf_tag)
   );
 
   // one event per slot, as nb_feat delivers them
@@ -469,17 +471,19 @@ module nb_tree_fv
   nb_tree #(
       .NumTrees(NumTrees)
   ) u_copy (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .fv_valid_i  (fv_valid),
-      .fv_i        (fv),
-      .fv_tag_i    (copy_tag),
-      .model_wr_i  ('0),
-      .leaf_valid_o(copy_valid),
-      .leaf_phase_o(copy_phase),
-      .leaf_o      (copy_leaf),
-      .leaf_class_o(copy_class),
-      .leaf_tag_o  (copy_leaf_tag)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .engine_rst_ni({NumEngines{rst_n}}),
+      .test_mode_i  (1'b0),
+      .fv_valid_i   (fv_valid),
+      .fv_i         (fv),
+      .fv_tag_i     (copy_tag),
+      .model_wr_i   ('0),
+      .leaf_valid_o (copy_valid),
+      .leaf_phase_o (copy_phase),
+      .leaf_o       (copy_leaf),
+      .leaf_class_o (copy_class),
+      .leaf_tag_o   (copy_leaf_tag)
   );
 
   // the bank flops of both instances are cut

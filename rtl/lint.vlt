@@ -9,3 +9,6 @@ lint_off -rule SYNCASYNCNET
 // the checks of the macro wrappers start at the second edge from a simulation-only flag with an
 // initial value, because the wrappers have no reset
 lint_off -rule PROCASSINIT -file "*rtl/nb_ram_*.sv"
+
+// the reset wrappers check the reset itself, so their checks start from the same kind of flag
+lint_off -rule PROCASSINIT -file "*rtl/nb_rst_*.sv"

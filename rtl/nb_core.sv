@@ -10,6 +10,7 @@ module nb_core
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
+    input  logic                                          test_mode_i,
     // links
     input  logic      [      NumLinks-1:0][LinkWidth-1:0] lnk_tdata_i,
     input  logic      [      NumLinks-1:0][UserWidth-1:0] lnk_tuser_i,
@@ -52,12 +53,37 @@ module nb_core
                   (NumTrees % SlotCycles == 0) && (NumTrees >= SlotCycles) && (NumTrees <= 128))
 
   // reset
-  logic rst_n;
+  // The pin asserts every copy at once. The release is synchronized once and then retimed by one
+  // flop per unit and per tree engine, so every unit leaves reset on the same edge.
+  logic                       rst_sync_n;
+  unit_rst_t                  unit_rst_n;
+  logic      [NumEngines-1:0] engine_rst_n;
 
   nb_rst_sync u_rst_sync (
       .clk_i,
       .rst_ni,
-      .rst_no(rst_n)
+      .test_mode_i,
+      .rst_no(rst_sync_n)
+  );
+
+  nb_rst_dist #(
+      .NumCopies($bits(unit_rst_t))
+  ) u_unit_rst (
+      .clk_i,
+      .rst_ni,
+      .test_mode_i,
+      .rst_sync_ni(rst_sync_n),
+      .rst_no     (unit_rst_n)
+  );
+
+  nb_rst_dist #(
+      .NumCopies(NumEngines)
+  ) u_engine_rst (
+      .clk_i,
+      .rst_ni,
+      .test_mode_i,
+      .rst_sync_ni(rst_sync_n),
+      .rst_no     (engine_rst_n)
   );
 
   // configuration and status
@@ -181,7 +207,7 @@ module nb_core
       .NumTrees(NumTrees)
   ) u_csr (
       .clk_i,
-      .rst_ni             (rst_n),
+      .rst_ni             (unit_rst_n.csr),
       .apb_psel_i,
       .apb_penable_i,
       .apb_pwrite_i,
@@ -256,7 +282,7 @@ module nb_core
   // timing and links
   nb_ttc u_ttc (
       .clk_i,
-      .rst_ni             (rst_n),
+      .rst_ni             (unit_rst_n.ttc),
       .enable_i           (enable),
       .resync_i           (ttc_resync_i),
       .sw_resync_i        (sw_resync),
@@ -283,7 +309,7 @@ module nb_core
       .LinkWidth(LinkWidth)
   ) u_lnk (
       .clk_i,
-      .rst_ni         (rst_n),
+      .rst_ni         (unit_rst_n.lnk),
       .tdata_i        (lnk_tdata_i),
       .tuser_i        (lnk_tuser_i),
       .tlast_i        (lnk_tlast_i),
@@ -325,7 +351,7 @@ module nb_core
       .EpochHoldCycles(EpochHoldCycles)
   ) u_mdl (
       .clk_i,
-      .rst_ni             (rst_n),
+      .rst_ni             (unit_rst_n.mdl),
       .shd_req_i          (shd_req),
       .shd_write_i        (shd_write),
       .shd_row_i          (shd_row),
@@ -357,7 +383,7 @@ module nb_core
       .Build(Build)
   ) u_feat (
       .clk_i,
-      .rst_ni        (rst_n),
+      .rst_ni        (unit_rst_n.feat),
       .evt_valid_i   (evt_valid),
       .evt_payload_i (evt_payload),
       .evt_tag_i     (evt_tag),
@@ -378,16 +404,18 @@ module nb_core
       .NumTrees(NumTrees)
   ) u_tree (
       .clk_i,
-      .rst_ni      (rst_n),
-      .fv_valid_i  (fv_valid),
-      .fv_i        (fv),
-      .fv_tag_i    (fv_tag),
-      .model_wr_i  (model_wr),
-      .leaf_valid_o(leaf_valid),
-      .leaf_phase_o(leaf_phase),
-      .leaf_o      (leaf),
-      .leaf_class_o(leaf_class),
-      .leaf_tag_o  (leaf_tag)
+      .rst_ni       (unit_rst_n.tree),
+      .engine_rst_ni(engine_rst_n),
+      .test_mode_i,
+      .fv_valid_i   (fv_valid),
+      .fv_i         (fv),
+      .fv_tag_i     (fv_tag),
+      .model_wr_i   (model_wr),
+      .leaf_valid_o (leaf_valid),
+      .leaf_phase_o (leaf_phase),
+      .leaf_o       (leaf),
+      .leaf_class_o (leaf_class),
+      .leaf_tag_o   (leaf_tag)
   );
 
   // scores
@@ -396,7 +424,7 @@ module nb_core
       .NumTrees(NumTrees)
   ) u_acc (
       .clk_i,
-      .rst_ni       (rst_n),
+      .rst_ni       (unit_rst_n.acc),
       .leaf_valid_i (leaf_valid),
       .leaf_phase_i (leaf_phase),
       .leaf_i       (leaf),
@@ -411,7 +439,7 @@ module nb_core
   // decision
   nb_dec u_dec (
       .clk_i,
-      .rst_ni          (rst_n),
+      .rst_ni          (unit_rst_n.dec),
       .score_valid_i   (score_valid),
       .score_i         (score),
       .score_tag_i     (score_tag),
@@ -455,7 +483,7 @@ module nb_core
       .DecisionDelay(InFlightCycles)
   ) u_mon (
       .clk_i,
-      .rst_ni        (rst_n),
+      .rst_ni        (unit_rst_n.mon),
       .running_i     (running),
       .slot_start_i  (slot_start),
       .crossing_i    (crossing),
@@ -480,7 +508,8 @@ module nb_core
       .PlaybackDueDelay(InFlightCycles - LatDec)
   ) u_spy (
       .clk_i,
-      .rst_ni        (rst_n),
+      .rst_ni        (unit_rst_n.spy),
+      .test_mode_i,
       .running_i     (running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
@@ -520,6 +549,7 @@ module nb_core
              !rst_ni && $past(!rst_ni)
              |-> lnk_tready_o == '0 && !apb_pready_o && !dec_o.valid && !spy_tvalid_o && !irq_o,
              clk_i, 1'b1)
+  `NB_ASSERT(test_mode_static, $stable(test_mode_i), clk_i, rst_sync_n)
   `NB_ASSERT_KNOWN(outputs_valid_known, {lnk_tready_o, apb_pready_o, dec_o.valid, spy_tvalid_o,
                                          irq_o})
   `NB_ASSERT(decision_known, dec_o.valid |-> !$isunknown({dec_o.word, dec_o.accept, dec_o.error,
@@ -528,6 +558,7 @@ module nb_core
   `NB_ASSERT(score_known, dec_o.valid && !dec_o.error |-> !$isunknown(dec_o.score))
 
   // fixed latency and order from the read to the decision
+  // These checks leave reset one edge ahead of the units, while all that they look at is held.
 `ifndef SYNTHESIS
   localparam int unsigned Flight = Latency - LatLnk;
 
@@ -537,8 +568,8 @@ module nb_core
   bank_t [Flight-1:0] flight_bank_q;
   logic [NumBanks-1:0] bank_in_flight;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       flight_valid_q <= '0;
     end else begin
       flight_valid_q <= {flight_valid_q[Flight-2:0], evt_valid};
@@ -564,17 +595,17 @@ module nb_core
     end
   end
 
-  `NB_ASSERT(decision_at_fixed_latency, early.valid == flight_valid_q[Flight-1], clk_i, rst_n)
+  `NB_ASSERT(decision_at_fixed_latency, early.valid == flight_valid_q[Flight-1], clk_i, rst_sync_n)
   `NB_ASSERT(decision_in_order, early.valid |-> early.crossing == flight_crossing_q[Flight-1],
-             clk_i, rst_n)
+             clk_i, rst_sync_n)
   `NB_ASSERT(decision_epoch_bound, early.valid |-> early.epoch == flight_epoch_q[Flight-1], clk_i,
-             rst_n)
+             rst_sync_n)
   `NB_ASSERT(decision_bank_is_epoch_bit, early.valid |-> flight_bank_q[Flight-1] == early.epoch[0],
-             clk_i, rst_n)
+             clk_i, rst_sync_n)
   // the model bus never writes a bank that an event in flight is evaluated by
   `NB_ASSERT(no_write_into_flight_bank, model_wr.valid |-> !bank_in_flight[model_wr.bank], clk_i,
-             rst_n)
-  `NB_ASSERT(no_write_into_active_bank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_n)
+             rst_sync_n)
+  `NB_ASSERT(no_write_into_active_bank, model_wr.valid |-> model_wr.bank != bank, clk_i, rst_sync_n)
 `endif
 
 endmodule

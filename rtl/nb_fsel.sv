@@ -5,6 +5,7 @@ module nb_fsel
 (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
+    input  logic                                                           test_mode_i,
     input  logic                                                           fv_valid_i,
     input  bank_t                                                          fv_bank_i,
     input  feature_vec_t                                                   fv_i,
@@ -24,7 +25,7 @@ module nb_fsel
   nb_clk_gate u_fanout_gate (
       .clk_i,
       .en_i     (fv_valid_i),
-      .test_en_i(1'b0),
+      .test_en_i(test_mode_i),
       .clk_o    (fanout_clk)
   );
 

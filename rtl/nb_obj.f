@@ -1,5 +1,6 @@
 rtl/nb_pkg.sv
 rtl/nb_rst_sync.sv
+rtl/nb_rst_dist.sv
 rtl/nb_clk_gate.sv
 rtl/nb_ram_sp.sv
 rtl/nb_ram_2p.sv

@@ -6,6 +6,20 @@ package nb_pkg;
     BuildTower  = 1'b1
   } build_e;
 
+  // retimed reset copies, one per unit
+  typedef struct packed {
+    logic csr;
+    logic ttc;
+    logic lnk;
+    logic mdl;
+    logic feat;
+    logic tree;
+    logic acc;
+    logic dec;
+    logic mon;
+    logic spy;
+  } unit_rst_t;
+
   // slot and crossing
   localparam int unsigned SlotCycles = 4;
   localparam int unsigned PhaseWidth = 2;

@@ -1,10 +1,11 @@
+`include "nb_assert.svh"
+
 module nb_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic test_mode_i,
     output logic rst_no
 );
-
-  `include "nb_assert.svh"
 
   localparam int unsigned Stages = 2;
 
@@ -19,9 +20,22 @@ module nb_rst_sync (
     end
   end
 
-  assign rst_no = sync_q[Stages-1];
+  // scan takes the reset from the pin
+  assign rst_no = test_mode_i ? rst_ni : sync_q[Stages-1];
 
-  // checked without a disable because rst_ni is the synchronized signal itself
-  `NB_ASSERT(release_in_order, $rose(rst_no) |-> $past(sync_q[0]), clk_i, 1'b1)
+  // checks
+  // They have no disable, because the reset under test is the one that would disable them. A reset
+  // that is low from time zero clears the flops only at the first edge, so they start at the second.
+`ifndef SYNTHESIS
+  logic checked_q = 1'b0;
+  always_ff @(posedge clk_i) checked_q <= 1'b1;
+`endif
+
+  `NB_ASSERT(asserted_at_once, !rst_ni |-> !rst_no, clk_i, checked_q)
+  `NB_ASSERT(released_after_two_edges,
+             !test_mode_i && rst_no |-> $past(rst_ni) && $past(rst_ni, Stages), clk_i, checked_q)
+  `NB_ASSERT(released_by_third_edge, !test_mode_i && rst_ni && $past(rst_ni) && $past
+                                     (rst_ni, Stages) |-> rst_no, clk_i, checked_q)
+  `NB_ASSERT_KNOWN(test_mode_known, test_mode_i, clk_i, checked_q)
 
 endmodule

@@ -8,6 +8,7 @@ module nb_spy
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          test_mode_i,
     // slot timing
     input  logic                          running_i,
     input  logic                          slot_start_i,
@@ -234,7 +235,7 @@ module nb_spy
   nb_clk_gate u_payload_gate (
       .clk_i,
       .en_i     (payload_gate),
-      .test_en_i(1'b0),
+      .test_en_i(test_mode_i),
       .clk_o    (payload_clk)
   );
 

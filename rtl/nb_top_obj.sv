@@ -5,6 +5,7 @@ module nb_top_obj
 ) (
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
+    input  logic                                               test_mode_i,
     // links
     input  logic [             ObjLinks-1:0][ObjLinkWidth-1:0] lnk_tdata_i,
     input  logic [             ObjLinks-1:0][   UserWidth-1:0] lnk_tuser_i,
@@ -49,6 +50,7 @@ module nb_top_obj
   ) u_core (
       .clk_i,
       .rst_ni,
+      .test_mode_i,
       .lnk_tdata_i,
       .lnk_tuser_i,
       .lnk_tlast_i,

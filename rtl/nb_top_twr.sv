@@ -7,6 +7,7 @@ module nb_top_twr
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             test_mode_i,
     // links
     input  logic [         TwrLinkWidth-1:0] lnk_tdata_i,
     input  logic [            UserWidth-1:0] lnk_tuser_i,
@@ -51,6 +52,7 @@ module nb_top_twr
   ) u_core (
       .clk_i,
       .rst_ni,
+      .test_mode_i,
       .lnk_tdata_i,
       .lnk_tuser_i,
       .lnk_tlast_i,

@@ -8,6 +8,8 @@ module nb_tree
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic         [NumEngines-1:0] engine_rst_ni,
+    input  logic                          test_mode_i,
     input  logic                          fv_valid_i,
     input  feature_vec_t                  fv_i,
     input  tag_t                          fv_tag_i,
@@ -65,7 +67,7 @@ module nb_tree
   nb_clk_gate u_row_gate (
       .clk_i,
       .en_i     (model_wr_i.valid),
-      .test_en_i(1'b0),
+      .test_en_i(test_mode_i),
       .clk_o    (row_clk)
   );
 
@@ -82,7 +84,8 @@ module nb_tree
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     nb_tree_engine u_engine (
         .clk_i,
-        .rst_ni,
+        .rst_ni       (engine_rst_ni[e]),
+        .test_mode_i,
         .fv_valid_i,
         .fv_bank_i    (fv_tag_i.bank),
         .fv_i,

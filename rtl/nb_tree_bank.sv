@@ -5,6 +5,7 @@ module nb_tree_bank
 (
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
+    input  logic                                                           test_mode_i,
     input  row_data_t                                                      row_data_i,
     input  logic           [NumBanks-1:0][SlotCycles-1:0]                  low_en_i,
     input  logic           [NumBanks-1:0][SlotCycles-1:0]                  high_en_i,
@@ -32,14 +33,14 @@ module nb_tree_bank
       nb_clk_gate u_low_gate (
           .clk_i,
           .en_i     (low_en_i[b][p]),
-          .test_en_i(1'b0),
+          .test_en_i(test_mode_i),
           .clk_o    (low_clk)
       );
 
       nb_clk_gate u_high_gate (
           .clk_i,
           .en_i     (high_en_i[b][p]),
-          .test_en_i(1'b0),
+          .test_en_i(test_mode_i),
           .clk_o    (high_clk)
       );
 

@@ -5,6 +5,7 @@ module nb_tree_engine
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  logic                                        test_mode_i,
     input  logic                                        fv_valid_i,
     input  bank_t                                       fv_bank_i,
     input  feature_vec_t                                fv_i,
@@ -28,6 +29,7 @@ module nb_tree_engine
   nb_tree_bank u_bank (
       .clk_i,
       .rst_ni,
+      .test_mode_i,
       .row_data_i,
       .low_en_i       (row_low_en_i),
       .high_en_i      (row_high_en_i),
@@ -47,6 +49,7 @@ module nb_tree_engine
   nb_fsel u_fsel (
       .clk_i,
       .rst_ni,
+      .test_mode_i,
       .fv_valid_i,
       .fv_bank_i,
       .fv_i,

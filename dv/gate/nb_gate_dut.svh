@@ -32,6 +32,7 @@
   nb_top_obj dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .test_mode_i   (1'b0),
       .lnk_tdata_i   (lnk_tdata),
       .lnk_tuser_i   (lnk_tuser),
       .lnk_tlast_i   (lnk_tlast),

@@ -53,6 +53,9 @@ localparam bit [31:0] SpyPlay = 32'h10;
 localparam int SpyDepth = 512;
 localparam int SpyBeats = 18;
 
+// rising edges from the release of rst_ni to the end of reset
+localparam int ResetExitEdges = 3;
+
 `include "nb_tb_bench.svh"
 
 localparam int RecordWidth = BeatsPerEvent * TbLinkWidth;

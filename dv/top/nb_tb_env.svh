@@ -31,6 +31,7 @@ class nb_env;
   longint                    reset_release;
   bit                        in_reset;
   longint                    ready_cycle;
+  int                        exit_edges;
   bit                        reset_probe;
 
   // register mirror
@@ -155,6 +156,7 @@ class nb_env;
     pt_range = 4096;
     tie_percent = 10;
     bus.rst_n = 1'b0;
+    bus.test_mode = 1'b0;
     bus.lnk_tvalid = '0;
     bus.ttc_resync = 1'b0;
     bus.psel = 1'b0;
@@ -162,6 +164,7 @@ class nb_env;
     bus.spy_tready = 1'b1;
     in_reset = 1;
     reset_release = -1;
+    exit_edges = ResetExitEdges;
     clear_state();
   endfunction
 
@@ -282,7 +285,7 @@ class nb_env;
     beat_t beats[TbLinks];
     bit    rise;
     if (reset_release == cycle) bus.rst_n = 1'b1;
-    if (in_reset && reset_release >= 0 && cycle == reset_release + 2) in_reset = 0;
+    if (in_reset && reset_release >= 0 && cycle == reset_release + exit_edges) in_reset = 0;
     plan();
     if (in_reset) begin
       bus.psel = 1'b0;
@@ -383,10 +386,13 @@ class nb_env;
 
   // reset
   // asserted in the middle of a cycle, released so that the block leaves reset in a chosen phase
-  task apply_reset(int low_cycles, int release_phase, nb_apb_txn first);
+  // In scan test mode the reset reaches the flops straight from the pin.
+  task apply_reset(int low_cycles, int release_phase, nb_apb_txn first, bit scan = 0);
     wait_cycles(1);
     #2;
     bus.rst_n = 1'b0;
+    bus.test_mode = scan;
+    exit_edges = scan ? 0 : ResetExitEdges;
     in_reset = 1;
     reset_release = -1;
     clear_state();
@@ -395,7 +401,7 @@ class nb_env;
     wait_cycles(low_cycles);
     while ((cycle + 1) % 4 != release_phase) wait_cycles(1);
     reset_release = cycle + 1;
-    ready_cycle = reset_release + 2;
+    ready_cycle = reset_release + exit_edges;
     commit.epoch_change = ready_cycle;
     // a well-formed record straddles the end of reset, it must be taken and discarded
     for (int l = 0; l < TbLinks; l++)

@@ -7,6 +7,8 @@ interface nb_top_if (
 
   // high before time 0, so the reset has a falling edge from any initial state
   logic                                              rst_n = 1'b1;
+  // scan only, held low
+  logic                                              test_mode = 1'b0;
   logic [              TbLinks-1:0][TbLinkWidth-1:0] lnk_tdata;
   logic [              TbLinks-1:0][  UserWidth-1:0] lnk_tuser;
   logic [              TbLinks-1:0]                  lnk_tlast;

@@ -18,6 +18,7 @@ module tb_top #(
   nb_top_twr dut (
       .clk_i         (clk),
       .rst_ni        (bus.rst_n),
+      .test_mode_i   (bus.test_mode),
       .lnk_tdata_i   (bus.lnk_tdata),
       .lnk_tuser_i   (bus.lnk_tuser),
       .lnk_tlast_i   (bus.lnk_tlast),
@@ -52,6 +53,7 @@ module tb_top #(
   nb_top_obj dut (
       .clk_i         (clk),
       .rst_ni        (bus.rst_n),
+      .test_mode_i   (bus.test_mode),
       .lnk_tdata_i   (bus.lnk_tdata),
       .lnk_tuser_i   (bus.lnk_tuser),
       .lnk_tlast_i   (bus.lnk_tlast),

@@ -60,17 +60,19 @@ module tb_tree #(
   nb_tree #(
       .NumTrees(NumTrees)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .fv_valid_i  (fv_valid),
-      .fv_i        (fv),
-      .fv_tag_i    (fv_tag),
-      .model_wr_i  (model_wr),
-      .leaf_valid_o(leaf_valid),
-      .leaf_phase_o(leaf_phase),
-      .leaf_o      (leaf),
-      .leaf_class_o(leaf_class),
-      .leaf_tag_o  (leaf_tag)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .engine_rst_ni({NumEngines{rst_n}}),
+      .test_mode_i  (1'b0),
+      .fv_valid_i   (fv_valid),
+      .fv_i         (fv),
+      .fv_tag_i     (fv_tag),
+      .model_wr_i   (model_wr),
+      .leaf_valid_o (leaf_valid),
+      .leaf_phase_o (leaf_phase),
+      .leaf_o       (leaf),
+      .leaf_class_o (leaf_class),
+      .leaf_tag_o   (leaf_tag)
   );
 
   // random source
