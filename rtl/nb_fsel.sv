@@ -122,21 +122,28 @@ module nb_fsel
   assign node_x_o     = node_x_q;
 
   // checks
-  logic   fanout_more;
-  phase_t phase_next;
+  logic fanout_more;
 
   assign fanout_more = fanout_valid_q && fanout_phase_q != LastPhase;
-  assign phase_next  = fanout_phase_q + phase_t'(1);
 
   `NB_ASSERT_INIT(fold_fits_phase, SlotCycles == (1 << PhaseWidth))
   `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
+  `NB_ASSERT(fv_bank_known, fv_valid_i |-> !$isunknown(fv_bank_i))
   `NB_ASSERT_KNOWN(node_valid_known, node_valid_o)
   `NB_ASSERT_NEVER(event_while_busy, fv_valid_i && fanout_more)
-  `NB_ASSERT(phase_starts_at_zero, fv_valid_i |=> fanout_valid_q && fanout_phase_q == '0)
-  `NB_ASSERT(phase_advances, fanout_more |=> fanout_valid_q && fanout_phase_q == $past(phase_next))
-  `NB_ASSERT(phase_follows, fanout_valid_q && fanout_phase_q != '0 |-> $past(fanout_more))
+
+  // the gated fanout register holds the event through its fold
   `NB_ASSERT(features_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(feature_q))
   `NB_ASSERT(bank_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(fanout_bank_q))
-  `NB_ASSERT(fv_bank_known, fv_valid_i |-> !$isunknown(fv_bank_i))
+
+  // every event leaves as one node cycle per phase, in order, with its own bank
+  `NB_ASSERT(
+      event_leaves_folded,
+      fv_valid_i |-> ##LatFsel node_valid_o && node_phase_o == phase_t'(0) ##1 node_valid_o && node_phase_o == phase_t'(1) ##1 node_valid_o && node_phase_o == phase_t'(2) ##1 node_valid_o && node_phase_o == LastPhase)
+  `NB_ASSERT(event_keeps_bank, fv_valid_i |-> ##LatFsel node_bank_o == $past(fv_bank_i, LatFsel))
+  `NB_ASSERT(fold_starts_from_event, node_valid_o && node_phase_o == '0 |-> $past(fv_valid_i,
+                                                                                  LatFsel))
+  `NB_ASSERT(fold_without_gaps, node_valid_o && node_phase_o != '0 |-> $past(node_valid_o)
+                                && node_phase_o == $past(node_phase_o) + phase_t'(1))
 
 endmodule
