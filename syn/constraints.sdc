@@ -42,10 +42,20 @@ foreach {check value} [list -max $output_delay_max -min $output_delay_min] {
   set_output_delay $check $value -clock clk -reference_pin $reference_pin [all_outputs]
 }
 
-# the tops take rst_ni straight from the pad into the reset synchronizer,
-# whose assertion is asynchronous and whose release is retimed to clk, so
-# the port has no timing relation to the clock. In a unit, rst_ni is the
-# synchronized reset and keeps the port delays above.
+# Functional timing holds the scan control at 0, which selects the retimed
+# resets and leaves the clock gates to their enables. The scan mode is not
+# timed by this flow.
+set test_mode_port [get_ports -quiet test_mode_i]
+if {[llength $test_mode_port] > 0} {
+  set_case_analysis 0 $test_mode_port
+}
+
+# the tops take rst_ni straight from the pad into the reset synchronizer and
+# the clear pins of the retiming flops. Assertion is asynchronous. At the
+# release the synchronizer absorbs a late removal, and the retiming flops
+# still see a low data input for two edges, so the port has no timing
+# relation to the clock. In a unit, rst_ni is a retimed copy and keeps the
+# port delays above.
 if {[string match nb_top_* [current_design]]} {
   set_false_path -from $reset_port
 }
