@@ -49,6 +49,28 @@ the macro leaves it undefined: in the cycle after a cycle without a read,
 and for a register-file read of the word written on the same edge. A user
 must therefore take read data in the cycle after its read.
 
+Clock and reset
+---------------
+
+The release of ``rst_ni`` is synchronized by two flops in ``nb_rst_sync``
+and then retimed in ``nb_rst_dist`` by one flop per unit and one per tree
+engine (42 flops at 128 trees). Every retiming flop is cleared by
+``rst_ni`` itself, so the reset asserts everywhere at once, and each drives
+the reset of one unit or one engine only. That bounds the net that must
+meet recovery and removal at 450 MHz to the size of one unit, and every
+unit leaves reset on the same edge, one cycle later than behind a bare
+synchronizer. The retiming flops carry a keep attribute because synthesis
+would otherwise merge them into one.
+
+``test_mode_i`` is a single static scan control. It drives the test enable
+of every clock gate (the fanout register in ``nb_fsel``, the record halves
+in ``nb_tree_bank``, the row data register in ``nb_tree`` and the payload
+write register in ``nb_spy``), and it switches ``nb_rst_sync`` and every
+retiming flop to pass ``rst_ni`` straight through, so a scan test controls
+the reset from the pin. ``nb_tree_engine`` is hardened as a block, so its
+reset copy and ``test_mode_i`` reach it as plain ports. Functional timing
+holds ``test_mode_i`` at 0 by case analysis.
+
 Event tag
 ---------
 

@@ -17,10 +17,11 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk_i`` (450 MHz), and one asynchronous
-active-low reset, ``rst_ni``. The reset is released inside the block
-through a two-stage synchronizer, so the logic leaves reset on the second
-rising edge after ``rst_ni`` rises. There is one clock domain and so one
-reset domain.
+active-low reset, ``rst_ni``. There is one clock domain and so one reset
+domain. A low ``rst_ni`` resets the whole block at once, without a clock.
+The release is synchronized by two flops and then retimed by one flop per
+unit, so every unit leaves reset on the same edge, the third rising edge
+of ``clk_i`` after ``rst_ni`` rises.
 
 While the block is in reset, every ``tready`` output is low, ``pready`` is
 low, ``dec_valid_o``, ``spy_tvalid_o`` and ``irq_o`` are low, and no port
@@ -32,9 +33,19 @@ that edge, for example at power-up, the outputs are undefined, so
 After reset every register holds its reset value, the block is disabled
 and no model is loaded. The first APB transfer may start in the first
 cycle after reset ends. ``lnk_tready_o`` is driven by a flop that is reset
-with the logic, so it rises one cycle after reset ends, on the third
+with the logic, so it rises one cycle after reset ends, on the fourth
 rising edge after ``rst_ni`` rises. Beats offered from that cycle on are
 accepted (and discarded, because the block is disabled).
+
+Scan test mode
+~~~~~~~~~~~~~~
+
+``test_mode_i`` must be held low in functional use. It is a static scan
+control and may change only while ``rst_ni`` is low. While it is high,
+every clock gate in the block is open and ``rst_ni`` drives the reset of
+every flop directly, without the synchronizer or the retiming flops, so a
+scan test controls the reset from the pin. The function of the block in
+test mode is not specified.
 
 Ports
 -----
@@ -47,6 +58,7 @@ Port                     Dir    Width      Description
 =======================  =====  =========  ==========================================
 ``clk_i``                in     1          core clock
 ``rst_ni``               in     1          asynchronous reset, active low
+``test_mode_i``          in     1          scan test mode, held low in functional use
 ``lnk_tdata_i``          in     4 x 64     link data, link ``l`` in bits 64l+63:64l
 ``lnk_tuser_i``          in     4 x 14     crossing ID (13:0 = beat, crossing)
 ``lnk_tlast_i``          in     4          last beat of a record

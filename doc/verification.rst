@@ -125,16 +125,17 @@ that is low from time 0 has no edge and would leave the
 asynchronous-reset flops at their random values until that clock. The
 other tests start from the simulator's zero state.
 
-At the top level the reset reaches the logic through a synchronizer whose
-output can itself start low. The flops behind it then see no falling edge
-at time 0 and hold their random values until the first rising clock edge,
+At the top level the reset reaches the logic through a synchronizer and
+retiming flops whose outputs can themselves start low. The flops behind
+them then see no falling edge at time 0 and hold their random values until
+the first rising clock edge,
 which is why the interface specification defines the ports in reset only
 from that edge. The top-level bench samples the ports 1 ns after every
 falling clock edge, so its in-reset checks start after the first rising
 edge in every test. It also logs the port values before that edge. They
-are random when the seed starts the synchronizer low and all low when it
-starts high, because the falling edge of the synchronizer output then
-resets the flops at time 0.
+are random when the seed starts the retiming flops low and all low when
+they start high, because their falling edge then resets the flops at
+time 0.
 
 =================================  ====  ==========================================  =====
 Test                               Seed  Control outputs before the first edge       CPU s
