@@ -66,7 +66,7 @@ class nb_tests;
                                                  "disable_read", "run_start_edge",
                                                  "status_clear_meet", "beat3_phase",
                                                  "commit_edges", "enable_resync", "spy_random",
-                                                 "spy_cancel", "link_error_meet"})) begin
+                                                 "spy_cancel", "link_error_meet", "scan_reset"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -96,6 +96,7 @@ class nb_tests;
       "uc2_resync": more.uc2_resync();
       "spy_commit": more.spy_commit();
       "reset_ready": more.reset_ready();
+      "scan_reset": more.scan_reset();
       "lead3_resync": more.lead3_resync();
       "unmapped": more.unmapped();
       "dr2_shift": more.dr2_shift();
@@ -109,11 +110,11 @@ class nb_tests;
   endtask
 
   // reset with an ID read in the first cycle out of reset
-  task reset_block(int release_phase);
+  task reset_block(int release_phase, bit scan = 0);
     nb_apb_txn first = new();
     first.write = 0;
     first.addr  = RegId;
-    env.apply_reset(6, release_phase, first);
+    env.apply_reset(6, release_phase, first, scan);
     wait (first.done);
     env.check(first.start_cycle == env.ready_cycle, $sformatf(
               "first access started in cycle %0d, reset ended before cycle %0d",

@@ -552,6 +552,33 @@ class nb_tests_model;
     env.check_status();
   endtask
 
+  // Reset in scan test mode comes from the pin with no synchronizer, so the block leaves reset
+  // at the first edge. The block then goes back to functional mode through a reset and runs.
+  task scan_reset();
+    env.reset_probe = 1;
+    tests.reset_block(2, 1);
+    env.reset_probe = 0;
+    env.read_check(RegMask, 0, 32'hFFFFFFFF, "MASK after writes in a scan reset");
+    env.read_check(RegCtrl, 0, 32'hFFFFFFFF, "CTRL after writes in a scan reset");
+    env.read_check(RegIntCause, 0, 32'hFFFFFFFF, "INT_CAUSE after a scan reset");
+    tests.reset_block(1);
+    tests.timing(400, 200, 80, 0, LinkEnAll);
+    env.load_sine();
+    tests.decision_setup(1);
+    env.load_model(tests.case_model("ens_rand_5.hex"));
+    env.lead = '{0, 2, 1, 0};
+    env.send_links = LinkEnAll;
+    env.first_slot = 4;
+    env.last_slot = 400 + 100;
+    env.start_run(3, 1);
+    env.stop_run();
+    env.drain();
+    tests.print_summary();
+    env.check(env.commit.dones == 1, $sformatf("%0d commits after the reset", env.commit.dones));
+    tests.counters_check();
+    env.check_status();
+  endtask
+
   // RESYNC_DELAY at its minimum with a lead-3 link, and resyncs in each slot phase
   task lead3_resync();
     int     orbit_slots = 1000;

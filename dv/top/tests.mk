@@ -29,3 +29,4 @@ TOP_TESTS += top:spy_cancel
 TOP_TESTS += top:enable_resync
 TOP_TESTS += top:spy_random
 TOP_TESTS += top:link_error_meet
+TOP_TESTS += top:scan_reset

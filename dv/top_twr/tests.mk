@@ -18,3 +18,4 @@ TOP_TESTS += top_twr:enable_resync
 TOP_TESTS += top_twr:spy_random
 TOP_TESTS += top_twr:spy_cancel
 TOP_TESTS += top_twr:link_error_meet
+TOP_TESTS += top_twr:scan_reset
