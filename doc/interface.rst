@@ -44,8 +44,11 @@ Scan test mode
 control and may change only while ``rst_ni`` is low. While it is high,
 every clock gate in the block is open and ``rst_ni`` drives the reset of
 every flop directly, without the synchronizer or the retiming flops, so a
-scan test controls the reset from the pin. The function of the block in
-test mode is not specified.
+scan test controls the reset from the pin. The block then leaves reset
+when ``rst_ni`` rises, ``lnk_tready_o`` rises on the first rising edge
+after that, and an APB transfer may start in the cycle in which
+``rst_ni`` rises. Beyond the reset, the function of the block in test
+mode is not specified.
 
 Ports
 -----

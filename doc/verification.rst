@@ -140,10 +140,8 @@ time 0.
 =================================  ====  ==========================================  =====
 Test                               Seed  Control outputs before the first edge       CPU s
 =================================  ====  ==========================================  =====
-``top:directed_xinit``             3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  30
-                                         high
-``top_twr:directed_xinit``         3     ``tready``, ``irq_o`` and ``spy_tvalid_o``  29
-                                         high
+``top:directed_xinit``             3     all low                                     30
+``top_twr:directed_xinit``         3     all low                                     29
 ``top:commit_traffic_xinit``       8     all low                                     14
 ``top_twr:commit_resync_xinit``    8     all low                                     8.7
 =================================  ====  ==========================================  =====
@@ -309,6 +307,11 @@ Test                         What it checks                                     
 ``top:reset_ready``          writes, beats and a resync held on the ports in reset,     13
                              ``tready`` one cycle after reset ends, an access in the
                              first cycle, a reset in mid-copy with decisions in flight
+``top:scan_reset``           a reset in scan test mode: the ports quiet in reset with   9.9
+                             writes held on APB, ``tready`` one cycle after
+                             ``rst_ni`` rises, an access in the first cycle; then a
+                             functional reset and a run of 400 events with a commit
+``top_twr:scan_reset``       the same in the tower build                                8.3
 ``top:lead3_resync``         ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
                              each slot phase, writes below 17 refused
 ``top:dr2_shift``            ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
