@@ -34,8 +34,8 @@ module nb_rst_sync (
   `NB_ASSERT(asserted_at_once, !rst_ni |-> !rst_no, clk_i, checked_q)
   `NB_ASSERT(released_after_two_edges,
              !test_mode_i && rst_no |-> $past(rst_ni) && $past(rst_ni, Stages), clk_i, checked_q)
-  `NB_ASSERT(released_by_third_edge, !test_mode_i && rst_ni && $past(rst_ni) && $past
-                                     (rst_ni, Stages) |-> rst_no, clk_i, checked_q)
+  `NB_ASSERT(released_in_time, !test_mode_i && rst_ni && $past(rst_ni) && $past(rst_ni, Stages)
+                               |-> rst_no, clk_i, checked_q)
   `NB_ASSERT_KNOWN(test_mode_known, test_mode_i, clk_i, checked_q)
 
 endmodule
