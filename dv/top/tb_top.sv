@@ -29,6 +29,7 @@ module tb_top #(
   `NB_TB_DUT dut (
       .clk_i         (clk),
       .rst_ni        (bus.rst_n),
+      .test_mode_i   (bus.test_mode),
       .lnk_tdata_i   (bus.lnk_tdata),
       .lnk_tuser_i   (bus.lnk_tuser),
       .lnk_tlast_i   (bus.lnk_tlast),
