@@ -42,6 +42,9 @@ after the last input beat. The RTL is SystemVerilog for ASAP7.
 - Output delay line in two register-file macros.
 - APB4 register block with one level interrupt; register header in
   `sw/nb_regs.h`.
+- One reset synchronizer with a retiming flop per unit and per tree
+  engine, and a scan test-mode input that enables every clock gate and
+  takes reset straight from the pin.
 
 ## Layout
 
@@ -140,13 +143,11 @@ by a test or by reasoning, with its reason.
   written from their liberty functions, because Verilator 5.052 simulates
   the platform's flop models wrongly once an asynchronous reset has
   changed.
-- `tb_top.sv` sets the tree count of the RTL by `defparam`, so that one
-  instance serves both the RTL and the netlist, which takes no parameter.
 - The last `.ci/run` took 2,006 s on 8 cores shared with a layout run,
   above the half hour aimed at. `make test` (880 s, 234 tests built with
   coverage) and `make formal` (559 s) take most of it.
 - `make test` runs the top-level tests at 128 trees only. Every one passes
-  at 4 trees, and most at 8 and 32 trees, in runs outside CI.
+  at 4, 8 and 32 trees in runs outside CI.
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
   did not finish in 15 minutes, so the mapping of trees onto engines rests
   on the leaf proof, and no trace from reset reaches the walk check, so
