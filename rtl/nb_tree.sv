@@ -129,11 +129,9 @@ module nb_tree
   assign leaf_tag_o   = stage_tag_q[Depth-1];
 
   // checks
-  logic   leaf_more;
-  phase_t leaf_phase_next;
+  logic leaf_first;
 
-  assign leaf_more       = leaf_valid_o && leaf_phase_o != LastPhase;
-  assign leaf_phase_next = leaf_phase_o + phase_t'(1);
+  assign leaf_first = leaf_valid_o && leaf_phase_o == '0;
 
   // a bank is in use while a slice of it sits in a stage that reads the records
   logic [NumBanks-1:0] bank_written;
@@ -162,9 +160,17 @@ module nb_tree
   `NB_ASSERT(leaf_control_known, leaf_valid_o |-> !$isunknown({leaf_phase_o, leaf_tag_o}))
   `NB_ASSERT_NEVER(event_while_busy,
                    fv_valid_i && stage_valid_q[0] && stage_phase_q[0] != LastPhase)
-  `NB_ASSERT(phase_advances, leaf_more |=> leaf_valid_o && leaf_phase_o == $past(leaf_phase_next))
-  `NB_ASSERT(phase_follows, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_more))
   `NB_ASSERT(tag_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_tag_o))
+
+  // every event leaves as one leaf cycle per phase, in order, with its own tag
+  `NB_ASSERT(
+      event_leaves_folded,
+      fv_valid_i |-> ##Depth leaf_valid_o && leaf_phase_o == phase_t'(0) ##1 leaf_valid_o && leaf_phase_o == phase_t'(1) ##1 leaf_valid_o && leaf_phase_o == phase_t'(2) ##1 leaf_valid_o && leaf_phase_o == LastPhase)
+  `NB_ASSERT(event_keeps_tag, fv_valid_i |-> ##Depth leaf_tag_o == $past(fv_tag_i, Depth))
+  `NB_ASSERT(fold_starts_from_event, leaf_first |-> $past(fv_valid_i, Depth))
+  `NB_ASSERT(fold_without_gaps, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_valid_o)
+                                && leaf_phase_o == $past(leaf_phase_o) + phase_t'(1))
+
   `NB_ASSERT(engines_agree_valid, engine_valid == {NumEngines{leaf_valid_o}})
   `NB_ASSERT(engines_agree_phase, !leaf_valid_o || engine_phase == {NumEngines{leaf_phase_o}})
   `NB_ASSERT(engines_agree_bank, !leaf_valid_o || engine_bank == {NumEngines{leaf_tag_o.bank}})
