@@ -82,7 +82,6 @@ module nb_core
   logic                                                    sine_we;
   logic         [  SineIndexWidth-1:0]                     sine_addr;
   logic         [       SineWidth-1:0]                     sine_wdata;
-  logic         [  SineIndexWidth-1:0]                     sine_raddr;
   logic         [       SineWidth-1:0]                     sine_rdata;
   logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
 
@@ -149,12 +148,13 @@ module nb_core
   algo_vec_t                                               pass;
 
   // monitor and spy registers
-  logic                                                    ext_req;
-  logic                                                    ext_write;
-  logic         [    ApbAddrWidth-1:0]                     ext_addr;
-  logic         [    ApbDataWidth-1:0]                     ext_wdata;
-  logic         [    ApbDataWidth-1:0]                     ext_rdata;
-  logic                                                    ext_err;
+  logic                                                    mon_req;
+  logic         [    ApbDataWidth-1:0]                     mon_rdata;
+  logic                                                    mon_err;
+  logic                                                    spy_req;
+  logic         [    ApbDataWidth-1:0]                     spy_rdata;
+  logic                                                    spy_err;
+  logic                                                    spy_running;
   logic                                                    mon_snapshot;
   logic                                                    spy_stopped;
   logic                                                    spy_done;
@@ -214,7 +214,6 @@ module nb_core
       .sine_we_o          (sine_we),
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
-      .sine_raddr_o       (sine_raddr),
       .sine_rdata_i       (sine_rdata),
       .shd_req_o          (shd_req),
       .shd_write_o        (shd_write),
@@ -242,12 +241,12 @@ module nb_core
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
       .abort_count_i      (abort_count),
-      .ext_req_o          (ext_req),
-      .ext_write_o        (ext_write),
-      .ext_addr_o         (ext_addr),
-      .ext_wdata_o        (ext_wdata),
-      .ext_rdata_i        (ext_rdata),
-      .ext_err_i          (ext_err),
+      .mon_req_o          (mon_req),
+      .mon_rdata_i        (mon_rdata),
+      .mon_err_i          (mon_err),
+      .spy_req_o          (spy_req),
+      .spy_rdata_i        (spy_rdata),
+      .spy_err_i          (spy_err),
       .mon_snapshot_i     (mon_snapshot),
       .spy_stopped_i      (spy_stopped),
       .spy_done_i         (spy_done)
@@ -366,7 +365,7 @@ module nb_core
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),
-      .sine_raddr_i  (sine_raddr),
+      .sine_raddr_i  (apb_paddr_i[2+:SineIndexWidth]),
       .sine_rdata_o  (sine_rdata),
       .fv_valid_o    (fv_valid),
       .fv_o          (fv),
@@ -433,23 +432,6 @@ module nb_core
       .dec_o
   );
 
-  // monitor and spy register ranges, by the top address bits
-  localparam int unsigned ExtSelWidth = 3;
-  localparam logic [ExtSelWidth-1:0] ExtMon = 3'b100;
-  localparam logic [ExtSelWidth-1:0] ExtSpy = 3'b101;
-
-  logic mon_sel;
-  logic spy_sel;
-  logic [ApbDataWidth-1:0] mon_rdata;
-  logic mon_err;
-  logic [ApbDataWidth-1:0] spy_rdata;
-  logic spy_err;
-
-  assign mon_sel   = ext_addr[ApbAddrWidth-1-:ExtSelWidth] == ExtMon;
-  assign spy_sel   = ext_addr[ApbAddrWidth-1-:ExtSelWidth] == ExtSpy;
-  assign ext_rdata = mon_sel ? mon_rdata : (spy_sel ? spy_rdata : '0);
-  assign ext_err   = mon_sel ? mon_err : (spy_sel ? spy_err : 1'b1);
-
   // rate monitors
   nb_mon #(
       .DecisionDelay(InFlightCycles)
@@ -465,23 +447,27 @@ module nb_core
       .dec_playback_i(early.playback),
       .raw_i         (raw),
       .pass_i        (pass),
-      .reg_req_i     (ext_req && mon_sel),
-      .reg_write_i   (ext_write),
-      .reg_addr_i    (ext_addr),
-      .reg_wdata_i   (ext_wdata),
+      .reg_req_i     (mon_req),
+      .reg_write_i   (apb_pwrite_i),
+      .reg_addr_i    (apb_paddr_i),
+      .reg_wdata_i   (apb_pwdata_i),
       .reg_rdata_o   (mon_rdata),
       .reg_err_o     (mon_err),
       .snapshot_o    (mon_snapshot)
   );
 
   // capture ring, readout and playback
+  // The spy judges a PLAY in its setup phase, and the run stops one cycle after ENABLE falls, so
+  // the spy takes the run as stopped from the cycle ENABLE falls.
+  assign spy_running = running && enable;
+
   nb_spy #(
       .DecisionDelay   (InFlightCycles),
       .PlaybackDueDelay(InFlightCycles - LatDec)
   ) u_spy (
       .clk_i,
       .rst_ni        (rst_n),
-      .running_i     (running),
+      .running_i     (spy_running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
       .commit_done_i (commit_done),
@@ -499,10 +485,10 @@ module nb_core
       .pb_due_valid_o(pb_due_valid),
       .pb_due_o      (pb_due),
       .playing_o     (playing),
-      .reg_req_i     (ext_req && spy_sel),
-      .reg_write_i   (ext_write),
-      .reg_addr_i    (ext_addr),
-      .reg_wdata_i   (ext_wdata),
+      .reg_req_i     (spy_req),
+      .reg_write_i   (apb_pwrite_i),
+      .reg_addr_i    (apb_paddr_i),
+      .reg_wdata_i   (apb_pwdata_i),
       .reg_rdata_o   (spy_rdata),
       .reg_err_o     (spy_err),
       .stopped_o     (spy_stopped),

@@ -47,11 +47,7 @@ module nb_csr
     output logic                                                    sine_we_o,
     output logic         [  SineIndexWidth-1:0]                     sine_addr_o,
     output logic         [       SineWidth-1:0]                     sine_wdata_o,
-    output logic         [  SineIndexWidth-1:0]                     sine_raddr_o,
-    // the tower build has no sine table to read
-    // verilator lint_off UNUSEDSIGNAL
     input  logic         [       SineWidth-1:0]                     sine_rdata_i,
-    // verilator lint_on UNUSEDSIGNAL
     // shadow model
     output logic                                                    shd_req_o,
     output logic                                                    shd_write_o,
@@ -80,13 +76,13 @@ module nb_csr
     input  logic                                                    commit_done_i,
     input  logic                                                    commit_abort_i,
     input  logic         [ AbortCountWidth-1:0]                     abort_count_i,
-    // monitor and spy registers, read in the setup phase and written from flops
-    output logic                                                    ext_req_o,
-    output logic                                                    ext_write_o,
-    output logic         [    ApbAddrWidth-1:0]                     ext_addr_o,
-    output logic         [    ApbDataWidth-1:0]                     ext_wdata_o,
-    input  logic         [    ApbDataWidth-1:0]                     ext_rdata_i,
-    input  logic                                                    ext_err_i,
+    // monitor and spy registers
+    output logic                                                    mon_req_o,
+    input  logic         [    ApbDataWidth-1:0]                     mon_rdata_i,
+    input  logic                                                    mon_err_i,
+    output logic                                                    spy_req_o,
+    input  logic         [    ApbDataWidth-1:0]                     spy_rdata_i,
+    input  logic                                                    spy_err_i,
     input  logic                                                    mon_snapshot_i,
     input  logic                                                    spy_stopped_i,
     input  logic                                                    spy_done_i
@@ -132,9 +128,11 @@ module nb_csr
   localparam logic [ApbAddrWidth-1:0] AddrLinkErrors = 12'h090;
   localparam logic [ApbAddrWidth-1:0] AddrPrescale = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrSine = 12'h400;
-  localparam logic [ApbAddrWidth-1:0] AddrExt = 12'h800;
+  localparam logic [ApbAddrWidth-1:0] AddrMon = 12'h800;
+  localparam logic [ApbAddrWidth-1:0] AddrSpy = 12'hA00;
+  localparam int unsigned UnitShift = 9;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     RegNone,
     RegId,
     RegConfig,
@@ -166,8 +164,17 @@ module nb_csr
     RegLinkErrors,
     RegPrescale,
     RegSine,
-    RegExt
+    RegMon,
+    RegSpy
   } reg_e;
+
+  // source of the read data in the first access cycle
+  typedef enum logic [1:0] {
+    AnswerLocal,
+    AnswerSine,
+    AnswerMon,
+    AnswerSpy
+  } answer_e;
 
   // register state
   logic active_q;
@@ -188,45 +195,35 @@ module nb_csr
   logic irq_q;
   logic [CountWidth-1:0] event_count_q;
   logic [CountWidth-1:0] error_count_q;
-  row_addr_t model_row_q;
-  logic [WordIndexWidth-1:0] model_word_q;
-  logic read_wait_q;
-  logic model_wait_q;
 
   // requests to other units, decoded one cycle ahead and registered
   logic access_next;
   logic ctrl_write_next;
-  logic shd_req_next;
-  logic ext_req_next;
-  logic ext_read_next;
   logic sw_resync_q;
   logic commit_req_q;
-  logic shd_req_q;
-  logic ext_req_q;
-  logic req_write_q;
-  logic [ApbAddrWidth-1:0] req_addr_q;
-  logic [WordWidth-1:0] req_wdata_q;
+  logic mon_req_q;
+  logic spy_req_q;
 
-  // read data and errors, registered in the setup phase
+  // answer of the first access cycle, registered in the setup phase
   logic [WordWidth-1:0] rdata_q;
   logic error_q;
+  answer_e answer_q;
+  answer_e answer_next;
+  logic [WordWidth-1:0] answer_rdata;
 
   // pulses
   logic [NumAlgos-1:0] prescale_clear_q;
   logic counter_clear_q;
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear_q;
-  logic [SineWidth-1:0] sine_rdata;
 
   // access decode
   reg_e reg_sel;
   logic access;
-  logic model_read;
   logic ready;
   logic complete;
   logic refused;
   logic read_refused;
   logic setup_refused;
-  logic model_error;
   logic [CountWidth-1:0] event_count_d;
   logic [CountWidth-1:0] error_count_d;
   logic wr;
@@ -237,6 +234,13 @@ module nb_csr
   logic [LinkIndexWidth-1:0] link_index;
   logic [OrbitLenWidth-1:0] wdata_len;
 
+  // shadow model port
+  logic model_wait;
+  logic model_refused;
+  logic model_error;
+  logic [WordWidth-1:0] model_rdata;
+  model_addr_reg_t model_addr_read;
+
   assign algo_index = apb_paddr_i[2+:AlgoIndexWidth];
   assign link_index = apb_paddr_i[2+:LinkIndexWidth];
   assign wdata_len  = apb_pwdata_i[OrbitLenWidth-1:0];
@@ -244,12 +248,10 @@ module nb_csr
   // written register layouts, whose reserved fields are ignored
   // verilator lint_off UNUSEDSIGNAL
   ctrl_reg_t ctrl_wdata;
-  model_addr_reg_t model_addr_wdata;
   link_status_reg_t link_status_wdata;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl_wdata        = ctrl_reg_t'(apb_pwdata_i);
-  assign model_addr_wdata  = model_addr_reg_t'(apb_pwdata_i);
   assign link_status_wdata = link_status_reg_t'(apb_pwdata_i);
 
   always_comb begin
@@ -291,8 +293,10 @@ module nb_csr
             reg_sel = RegPrescale;
           end else if (HasObjectFeatures && ((apb_paddr_i >> 10) == (AddrSine >> 10))) begin
             reg_sel = RegSine;
-          end else if ((apb_paddr_i >> 11) == (AddrExt >> 11)) begin
-            reg_sel = RegExt;
+          end else if ((apb_paddr_i >> UnitShift) == (AddrMon >> UnitShift)) begin
+            reg_sel = RegMon;
+          end else if ((apb_paddr_i >> UnitShift) == (AddrSpy >> UnitShift)) begin
+            reg_sel = RegSpy;
           end
         end
       end
@@ -301,8 +305,7 @@ module nb_csr
 
   // handshake
   assign access = active_q && apb_psel_i && apb_penable_i;
-  assign model_read = (reg_sel == RegModelData) && !apb_pwrite_i;
-  assign ready = access && !model_wait_q;
+  assign ready = access && !model_wait;
   assign complete = ready;
 
   assign timing_reg = (reg_sel inside {RegOrbitLen, RegResyncDelay, RegOutDelay, RegLinkEn,
@@ -320,14 +323,17 @@ module nb_csr
     end
   end
 
+  // refusal as the completion cycle finds it
   always_comb begin
     refused = 1'b0;
     if (reg_sel == RegNone) begin
       refused = 1'b1;
     end else if (reg_sel == RegModelData) begin
-      refused = apb_pwrite_i ? ((apb_pstrb_i != '1) || shd_err_i) : shd_err_i;
-    end else if (reg_sel == RegExt) begin
-      refused = ext_err_i;
+      refused = model_refused;
+    end else if (reg_sel == RegMon) begin
+      refused = mon_err_i;
+    end else if (reg_sel == RegSpy) begin
+      refused = spy_err_i;
     end else if (apb_pwrite_i && timing_reg) begin
       refused = enable_q || value_refused;
     end
@@ -338,55 +344,56 @@ module nb_csr
   // Requests to other units leave flops. APB holds paddr, pwrite, pwdata and pstrb from the setup
   // phase to the end of the transfer, so a request is decoded in the cycle before the first access
   // cycle (the setup phase, or an access cycle still held off by reset) and its flop is high in
-  // that first access cycle. CTRL and the monitor and spy writes complete in it, and the shadow
-  // model takes its request in it, so the APB timing is that of a combinational decode. Monitor
-  // and spy reads have no side effect and are requested in the setup phase itself, so that their
-  // data can be registered with every other read.
+  // that first access cycle, in which every access but a MODEL_DATA read completes.
   assign access_next = apb_psel_i && !(active_q && apb_penable_i);
   assign ctrl_write_next = access_next && apb_pwrite_i && (reg_sel == RegCtrl);
-  assign shd_req_next = access_next && (reg_sel == RegModelData)
-      && (!apb_pwrite_i || (apb_pstrb_i == '1));
-  assign ext_req_next = access_next && apb_pwrite_i && (reg_sel == RegExt);
-  assign ext_read_next = access_next && !apb_pwrite_i && (reg_sel == RegExt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_resync_q  <= 1'b0;
       commit_req_q <= 1'b0;
-      shd_req_q    <= 1'b0;
-      ext_req_q    <= 1'b0;
-      model_wait_q <= 1'b0;
-      req_write_q  <= 1'b0;
-      req_addr_q   <= '0;
-      req_wdata_q  <= '0;
+      mon_req_q    <= 1'b0;
+      spy_req_q    <= 1'b0;
     end else begin
       // a resync written with ENABLE clear is dropped with the run
       sw_resync_q  <= ctrl_write_next && ctrl_wdata.enable && ctrl_wdata.resync;
       commit_req_q <= ctrl_write_next && ctrl_wdata.commit;
-      shd_req_q    <= shd_req_next;
-      ext_req_q    <= ext_req_next;
-      model_wait_q <= access_next && model_read;
-      if (access_next) begin
-        req_write_q <= apb_pwrite_i;
-        req_addr_q  <= apb_paddr_i;
-        req_wdata_q <= apb_pwdata_i;
-      end
+      mon_req_q    <= access_next && (reg_sel == RegMon);
+      spy_req_q    <= access_next && (reg_sel == RegSpy);
     end
   end
 
-  // shadow model port, writes answered at once and reads one cycle later
-  assign shd_req_o   = shd_req_q;
-  assign shd_write_o = req_write_q;
-  assign shd_row_o   = model_row_q;
-  assign shd_word_o  = model_word_q;
-  assign shd_wdata_o = req_wdata_q;
+  // shadow model
+  nb_csr_model u_model (
+      .clk_i,
+      .rst_ni,
+      .access_next_i(access_next),
+      .access_i     (access),
+      .data_sel_i   (reg_sel == RegModelData),
+      .addr_write_i (wr && (reg_sel == RegModelAddr)),
+      .write_i      (apb_pwrite_i),
+      .strb_i       (apb_pstrb_i),
+      .wdata_i      (apb_pwdata_i),
+      .wait_o       (model_wait),
+      .refused_o    (model_refused),
+      .error_o      (model_error),
+      .rdata_o      (model_rdata),
+      .addr_read_o  (model_addr_read),
+      .shd_req_o,
+      .shd_write_o,
+      .shd_row_o,
+      .shd_word_o,
+      .shd_wdata_o,
+      .shd_ack_i,
+      .shd_err_i,
+      .shd_rdata_i
+  );
 
   // read layouts
   id_reg_t id_read;
   config_reg_t config_read;
   ctrl_reg_t ctrl_read;
   status_reg_t status_read;
-  model_addr_reg_t model_addr_read;
   link_status_reg_t link_status_read;
 
   always_comb begin
@@ -411,10 +418,6 @@ module nb_csr
     status_read.restart_scheduled = restart_scheduled_i;
     status_read.epoch = epoch_i;
 
-    model_addr_read = '0;
-    model_addr_read.row = model_row_q;
-    model_addr_read.word = model_word_q;
-
     link_status_read = '0;
     // a clear still on its way to the link is already applied
     link_status_read.sticky = link_status_i[link_index].sticky & ~status_clear_q[link_index];
@@ -423,7 +426,7 @@ module nb_csr
     link_status_read.lead = link_status_i[link_index].lead;
   end
 
-  // read mux
+  // read mux of the registers held here
   always_comb begin
     rdata = '0;
     unique case (reg_sel)
@@ -452,49 +455,63 @@ module nb_csr
       RegOrbitCount: rdata = orbit_i;
       RegCrossing: rdata[CrossingWidth-1:0] = crossing_i;
       RegModelAddr: rdata = model_addr_read;
-      RegModelData: rdata = '0;
       RegLinkStatus: rdata = link_status_read;
       RegLinkErrors: rdata[LinkCountWidth-1:0] = link_errors_i[link_index];
       RegPrescale: rdata[PrescaleWidth-1:0] = prescale_q[algo_index];
-      RegSine: rdata[SineWidth-1:0] = sine_rdata;
-      RegExt: rdata = ext_rdata_i;
       default: rdata = '0;
     endcase
   end
 
-  // Read data and errors are registered in the setup phase and leave flops in the first access
-  // cycle, in which every access but a MODEL_DATA read completes. No write completes in a setup
-  // phase, so a registered read sees every earlier write. The shadow model and the monitor and spy
-  // writes answer in their completion cycle from flops of their own, and are added after the
-  // flops.
-  // Read data is gated by the read refusals only, which keeps the write-value checks off this
-  // path. The monitor and spy registers refuse a read for its address alone and then read 0
-  // (checked below), so their error, which also carries the write-value checks, is left out.
+  // The answer of the first access cycle is registered in the setup phase. The sine table, the
+  // monitor and the spy register their own read data and refusal from the held address in that
+  // phase, and the registered answer select picks their flops here. Only the MODEL_DATA answers
+  // come later, from the shadow port.
   assign read_refused = reg_sel == RegNone;
 
   always_comb begin
     setup_refused = refused;
-    if (reg_sel == RegModelData) begin
-      setup_refused = apb_pwrite_i && (apb_pstrb_i != '1);
-    end else if ((reg_sel == RegExt) && apb_pwrite_i) begin
-      setup_refused = 1'b0;
+    if (reg_sel inside {RegModelData, RegMon, RegSpy}) begin
+      setup_refused = (reg_sel == RegModelData) && apb_pwrite_i && (apb_pstrb_i != '1);
+    end
+  end
+
+  always_comb begin
+    answer_next = AnswerLocal;
+    if (!apb_pwrite_i) begin
+      unique case (reg_sel)
+        RegSine: answer_next = AnswerSine;
+        RegMon:  answer_next = AnswerMon;
+        RegSpy:  answer_next = AnswerSpy;
+        default: answer_next = AnswerLocal;
+      endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
+      rdata_q  <= '0;
+      error_q  <= 1'b0;
+      answer_q <= AnswerLocal;
     end else begin
-      rdata_q <= (access_next && !apb_pwrite_i && !read_refused) ? rdata : '0;
-      error_q <= access_next && setup_refused;
+      rdata_q  <= (access_next && !apb_pwrite_i && !read_refused) ? rdata : '0;
+      error_q  <= access_next && setup_refused;
+      answer_q <= access_next ? answer_next : AnswerLocal;
     end
   end
 
-  assign model_error   = (read_wait_q || (shd_req_q && req_write_q)) && shd_err_i;
-  assign apb_pready_o  = ready;
-  assign apb_pslverr_o = error_q || model_error || (ext_req_q && ext_err_i);
-  assign apb_prdata_o  = rdata_q | ((read_wait_q && !shd_err_i) ? shd_rdata_i : '0);
+  always_comb begin
+    unique case (answer_q)
+      AnswerSine: answer_rdata = WordWidth'(sine_rdata_i);
+      AnswerMon: answer_rdata = mon_rdata_i;
+      AnswerSpy: answer_rdata = spy_rdata_i;
+      default: answer_rdata = rdata_q;
+    endcase
+  end
+
+  assign apb_pready_o = ready;
+  assign apb_pslverr_o = error_q || model_error || (mon_req_q && mon_err_i)
+      || (spy_req_q && spy_err_i);
+  assign apb_prdata_o = answer_rdata | model_rdata;
 
   // interrupt causes, a set wins over its clear
   always_comb begin
@@ -538,9 +555,6 @@ module nb_csr
       irq_q            <= 1'b0;
       event_count_q    <= '0;
       error_count_q    <= '0;
-      model_row_q      <= '0;
-      model_word_q     <= '0;
-      read_wait_q      <= 1'b0;
       counter_clear_q  <= 1'b0;
     end else begin
       active_q        <= 1'b1;
@@ -549,7 +563,6 @@ module nb_csr
       irq_q           <= |(int_cause_d & int_enable_d);
       event_count_q   <= event_count_d;
       error_count_q   <= error_count_d;
-      read_wait_q     <= shd_req_o && !apb_pwrite_i;
       counter_clear_q <= wr && (reg_sel == RegCtrl) && ctrl_wdata.enable && !enable_q;
 
       if (wr) begin
@@ -565,17 +578,8 @@ module nb_csr
           RegDefaultAccept: default_accept_q <= apb_pwdata_i[0];
           RegMask: mask_q <= apb_pwdata_i;
           RegVeto: veto_q <= apb_pwdata_i;
-          RegModelAddr: begin
-            model_row_q  <= model_addr_wdata.row;
-            model_word_q <= model_addr_wdata.word;
-          end
           default: ;
         endcase
-      end
-
-      // next shadow word after every access that was not refused
-      if (complete && !refused && (reg_sel == RegModelData)) begin
-        {model_row_q, model_word_q} <= {model_row_q, model_word_q} + 1'b1;
       end
     end
   end
@@ -631,14 +635,10 @@ module nb_csr
     end
 
     assign ht_threshold_o = ht_threshold_q;
-    assign dr2_shift_o = dr2_shift_q;
-    assign sine_we_o = sine_we_q;
-    assign sine_addr_o = sine_addr_q;
-    assign sine_wdata_o = sine_wdata_q;
-    assign sine_raddr_o = apb_paddr_i[2+:SineIndexWidth];
-    // a write still on its way to the table is forwarded
-    assign sine_rdata     = (sine_we_q && (sine_addr_q == apb_paddr_i[2+:SineIndexWidth]))
-        ? sine_wdata_q : sine_rdata_i;
+    assign dr2_shift_o    = dr2_shift_q;
+    assign sine_we_o      = sine_we_q;
+    assign sine_addr_o    = sine_addr_q;
+    assign sine_wdata_o   = sine_wdata_q;
 
   end else begin : g_no_features
 
@@ -647,16 +647,12 @@ module nb_csr
     assign sine_we_o      = 1'b0;
     assign sine_addr_o    = '0;
     assign sine_wdata_o   = '0;
-    assign sine_raddr_o   = '0;
-    assign sine_rdata     = '0;
 
   end
 
   // monitor and spy registers
-  assign ext_req_o = ext_req_q || ext_read_next;
-  assign ext_write_o = ext_req_q;
-  assign ext_addr_o = ext_req_q ? req_addr_q : apb_paddr_i;
-  assign ext_wdata_o = req_wdata_q;
+  assign mon_req_o = mon_req_q;
+  assign spy_req_o = spy_req_q;
 
   // outputs
   assign irq_o = irq_q;
@@ -685,18 +681,11 @@ module nb_csr
   `NB_ASSERT_INIT(config_layout_fits, $bits(config_reg_t) == WordWidth)
   `NB_ASSERT_INIT(ctrl_layout_fits, $bits(ctrl_reg_t) == WordWidth)
   `NB_ASSERT_INIT(status_layout_fits, $bits(status_reg_t) == WordWidth)
-  `NB_ASSERT_INIT(model_addr_layout_fits, $bits(model_addr_reg_t) == WordWidth)
   `NB_ASSERT_INIT(link_status_layout_fits, $bits(link_status_reg_t) == WordWidth)
 
   // the access decode that the registered requests stand for
   logic ctrl_sel;
-  logic shd_access;
-  logic request_held;
   assign ctrl_sel = reg_sel == RegCtrl;
-  assign request_held = {req_write_q, req_addr_q, req_wdata_q}
-      == {apb_pwrite_i, apb_paddr_i, apb_pwdata_i};
-  assign shd_access = access && (reg_sel == RegModelData)
-      && (apb_pwrite_i ? (apb_pstrb_i == '1) : !read_wait_q);
 
   `NB_ASSERT(apb_enable_needs_select, apb_penable_i |-> apb_psel_i)
   `NB_ASSERT(apb_setup_then_access, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
@@ -716,25 +705,23 @@ module nb_csr
   `NB_ASSERT(resync_keeps_enable, sw_resync_o |=> enable_o)
   `NB_ASSERT(resync_is_pulse, sw_resync_o |=> !sw_resync_o)
   `NB_ASSERT(commit_is_pulse, commit_req_o |=> !commit_req_o)
-  `NB_ASSERT(shadow_in_first_access, shd_req_o == shd_access)
-  `NB_ASSERT(ext_write_in_completion,
-             ext_write_o == (complete && (reg_sel == RegExt) && apb_pwrite_i))
-  `NB_ASSERT(request_matches_access, shd_req_o || ext_write_o |-> request_held)
+  `NB_ASSERT(mon_in_completion, mon_req_o == (complete && (reg_sel == RegMon)))
+  `NB_ASSERT(spy_in_completion, spy_req_o == (complete && (reg_sel == RegSpy)))
+  `NB_ASSERT(answer_in_completion, answer_q == (complete ? answer_next : AnswerLocal))
   // the registered answer is that of a decode in the completion cycle
-  `NB_ASSERT(error_from_setup,
-             apb_pready_o && !((reg_sel == RegExt) && !apb_pwrite_i) |-> apb_pslverr_o == refused)
+  `NB_ASSERT(error_from_setup, apb_pready_o |-> apb_pslverr_o == refused)
   `NB_ASSERT(read_data_in_completion, apb_prdata_o != '0 |-> complete && !apb_pwrite_i)
-  `NB_ASSERT(model_wait_for_read, model_wait_q |-> access && model_read)
-  `NB_ASSERT(ext_refused_read_is_zero, ext_req_o && !ext_write_o && ext_err_i |-> ext_rdata_i == '0)
-  `NB_ASSERT(shadow_read_answered, read_wait_q |-> shd_ack_i)
-  `NB_ASSERT(shadow_ack_expected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
-  `NB_ASSERT(shadow_write_answered, shd_req_o && shd_write_o |-> shd_ack_i)
+  `NB_ASSERT(mon_refused_read_is_zero,
+             mon_req_q && !apb_pwrite_i && mon_err_i |-> mon_rdata_i == '0)
+  `NB_ASSERT(spy_refused_read_is_zero,
+             spy_req_q && !apb_pwrite_i && spy_err_i |-> spy_rdata_i == '0)
   `NB_ASSERT_ONEHOT0(prescale_clear_one_hot, prescale_clear_q)
   `NB_ASSERT_KNOWN(apb_ready_known, apb_pready_o)
   `NB_ASSERT_KNOWN(apb_error_known, apb_pslverr_o)
   `NB_ASSERT_KNOWN(apb_data_known, apb_pready_o ? apb_prdata_o : '0)
   `NB_ASSERT_KNOWN(irq_known, irq_o)
-  `NB_COVER(model_read_completes, access && model_read && read_wait_q)
   `NB_COVER(access_refused, apb_pslverr_o)
+  `NB_COVER(mon_read, (answer_q == AnswerMon) && apb_prdata_o != '0)
+  `NB_COVER(spy_write_refused, spy_req_q && apb_pwrite_i && spy_err_i)
 
 endmodule

@@ -14,8 +14,10 @@ module nb_feat_sine
     output logic [SineSliceWidth-1:0]                     read_data_o
 );
 
-  logic [ SineEntries-1:0][SineSliceWidth-1:0] table_q;
+  logic [SineEntries-1:0][SineSliceWidth-1:0] table_q;
   logic [NumSineReads-1:0][SineSliceWidth-1:0] lookup_q;
+  logic [SineSliceWidth-1:0] read_q;
+  logic forward;
 
   // entries reset to 0, the reset value of the SINE registers
   for (genvar entry = 0; entry < SineEntries; entry++) begin : g_entry
@@ -39,11 +41,23 @@ module nb_feat_sine
   assign lookup_data_o = lookup_q;
 
   // register readback
-  assign read_data_o   = table_q[read_index_i];
+  // A write that lands in the setup phase of a read is forwarded, so the read sees the new entry.
+  assign forward = write_i && (write_index_i == read_index_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else begin
+      read_q <= forward ? write_data_i : table_q[read_index_i];
+    end
+  end
+
+  assign read_data_o = read_q;
 
   // assertions
   `NB_ASSERT_KNOWN(write_known, write_i)
   `NB_ASSERT(write_fields_known, write_i |-> !$isunknown({write_index_i, write_data_i}))
+  `NB_ASSERT(read_matches_entry, read_data_o == table_q[$past(read_index_i)])
   `NB_ASSERT_INIT(index_fits, SineEntries == (1 << SineIndexWidth))
   `NB_ASSERT_INIT(slices_fill, NumSineSlices * SineSliceWidth == SineWidth)
 

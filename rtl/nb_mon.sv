@@ -77,10 +77,24 @@ module nb_mon
     return (inc && (base != '1)) ? base + count_t'(1) : base;
   endfunction
 
+  // every count of a window is bounded by the counts it is a subset of
+  function automatic logic counts_ordered(count_t events, count_t errors, algo_count_t raw,
+                                          algo_count_t pass);
+    logic ordered;
+    ordered = errors <= events;
+    for (int unsigned a = 0; a < NumAlgos; a++) begin
+      ordered &= (pass[a] <= raw[a]) && (raw[a] <= events);
+    end
+    return ordered;
+  endfunction
+
   // register decode
   reg_sel_e reg_sel;
   algo_index_t algo_index;
   logic window_write;
+  logic [ApbDataWidth-1:0] rdata;
+  logic [ApbDataWidth-1:0] rdata_q;
+  logic err_q;
 
   // window at the read
   window_t mon_window_q;
@@ -238,22 +252,33 @@ module nb_mon
     end
   end
 
-  // register read
+  // register read, answered from flops loaded in the setup phase
   always_comb begin
-    reg_rdata_o = '0;
+    rdata = '0;
     unique case (reg_sel)
-      RegWindow: reg_rdata_o[WindowWidth-1:0] = mon_window_q;
-      RegSeq: reg_rdata_o[SeqWidth-1:0] = seq_q;
-      RegEvents: reg_rdata_o = bank_valid_q ? bank_events_q : '0;
-      RegErrors: reg_rdata_o = bank_valid_q ? bank_errors_q : '0;
-      RegRaw: reg_rdata_o = bank_valid_q ? bank_raw_q[algo_index] : '0;
-      RegPass: reg_rdata_o = bank_valid_q ? bank_pass_q[algo_index] : '0;
-      default: reg_rdata_o = '0;
+      RegWindow: rdata[WindowWidth-1:0] = mon_window_q;
+      RegSeq: rdata[SeqWidth-1:0] = seq_q;
+      RegEvents: rdata = bank_valid_q ? bank_events_q : '0;
+      RegErrors: rdata = bank_valid_q ? bank_errors_q : '0;
+      RegRaw: rdata = bank_valid_q ? bank_raw_q[algo_index] : '0;
+      RegPass: rdata = bank_valid_q ? bank_pass_q[algo_index] : '0;
+      default: rdata = '0;
     endcase
   end
 
-  assign reg_err_o  = reg_req_i && (reg_sel == RegNone);
-  assign snapshot_o = snapshot_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      err_q   <= 1'b0;
+    end else begin
+      rdata_q <= rdata;
+      err_q   <= reg_sel == RegNone;
+    end
+  end
+
+  assign reg_rdata_o = rdata_q;
+  assign reg_err_o   = err_q;
+  assign snapshot_o  = snapshot_q;
 
   // checks
   `NB_ASSERT(request_in_range, reg_req_i |-> (reg_addr_i >> RangeShift) == (AddrBase >> RangeShift))
@@ -263,12 +288,14 @@ module nb_mon
   `NB_ASSERT(orbits_within_window,
              (window_len_q != '0) |-> (window_orbits_q != '0) && (window_orbits_q <= window_len_q))
   `NB_ASSERT(snap_only_at_start, mark.snap |-> mark.start)
-  `NB_ASSERT(seq_steps_with_snapshot, snapshot_q |-> seq_q == $past(seq_q) + 1'b1)
-  `NB_ASSERT(bank_valid_after_snapshot, snapshot_q |-> bank_valid_q)
+  `NB_ASSERT(live_counts_ordered, counting_q |-> counts_ordered(events_q, errors_q, raw_q, pass_q))
+  `NB_ASSERT(bank_counts_ordered, bank_valid_q |-> counts_ordered(bank_events_q, bank_errors_q,
+                                                                  bank_raw_q, bank_pass_q))
+  `NB_ASSERT(held_address_answered, reg_req_i |-> reg_err_o == (reg_sel == RegNone))
   `NB_ASSERT_KNOWN(decision_known, dec_valid_i ? {dec_error_i, dec_playback_i, raw_i, pass_i} : '0)
   `NB_ASSERT_KNOWN(counters_known, counting_q ? {events_q, errors_q, raw_q, pass_q} : '0)
   `NB_ASSERT_KNOWN(request_known, reg_req_i)
-  `NB_ASSERT_KNOWN(read_data_known, reg_req_i ? {reg_rdata_o, reg_err_o} : '0)
+  `NB_ASSERT_KNOWN(read_data_known, {reg_rdata_o, reg_err_o})
   `NB_ASSERT_KNOWN(snapshot_known, snapshot_o)
   `NB_COVER(decision_at_boundary, mark.start && live)
   `NB_COVER(early_snapshot, restart_i && (window_len_q != '0) && (window_orbits_q != window_len_q))

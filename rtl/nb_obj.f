@@ -3,6 +3,7 @@ rtl/nb_rst_sync.sv
 rtl/nb_clk_gate.sv
 rtl/nb_ram_sp.sv
 rtl/nb_ram_2p.sv
+rtl/nb_csr_model.sv
 rtl/nb_csr.sv
 rtl/nb_mdl.sv
 rtl/nb_ttc.sv

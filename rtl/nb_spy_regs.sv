@@ -53,6 +53,7 @@ module nb_spy_regs
   logic first_hit;
   logic start_hit;
   logic len_hit;
+  logic accepted;
   logic ctrl_write;
   logic len_write;
   logic start_write;
@@ -63,7 +64,11 @@ module nb_spy_regs
   logic busy;
   logic range_refused;
   spy_count_t wdata_len;
+  logic [ApbDataWidth-1:0] rdata;
+  logic refused;
 
+  logic [ApbDataWidth-1:0] rdata_q;
+  logic err_q;
   logic stop_on_error_q;
   spy_index_t start_q;
   spy_count_t len_q;
@@ -75,9 +80,11 @@ module nb_spy_regs
   assign start_hit = reg_addr_i == AddrStart;
   assign len_hit = reg_addr_i == AddrLen;
 
-  assign ctrl_write = reg_req_i && reg_write_i && ctrl_hit;
-  assign len_write = reg_req_i && reg_write_i && len_hit;
-  assign start_write = reg_req_i && reg_write_i && start_hit;
+  // a write acts in its completion cycle as the setup phase judged it
+  assign accepted = reg_req_i && reg_write_i && !err_q;
+  assign ctrl_write = accepted && ctrl_hit;
+  assign len_write = accepted && len_hit;
+  assign start_write = accepted && start_hit;
 
   assign command = {
     reg_wdata_i[CtrlPlay], reg_wdata_i[CtrlRead], reg_wdata_i[CtrlStop], reg_wdata_i[CtrlArm]
@@ -105,48 +112,49 @@ module nb_spy_regs
   assign wdata_len = reg_wdata_i[SpyCountWidth-1:0];
   assign len_refused = (wdata_len == '0) || (wdata_len > spy_count_t'(SpyEntries));
 
-  assign arm_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlArm];
-  assign stop_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlStop];
-  assign read_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlRead];
-  assign play_o = ctrl_write && !ctrl_refused && reg_wdata_i[CtrlPlay];
+  assign arm_o = ctrl_write && reg_wdata_i[CtrlArm];
+  assign stop_o = ctrl_write && reg_wdata_i[CtrlStop];
+  assign read_o = ctrl_write && reg_wdata_i[CtrlRead];
+  assign play_o = ctrl_write && reg_wdata_i[CtrlPlay];
 
-  // read data and errors
+  // answer of the held address, registered in the setup phase
   always_comb begin
-    reg_rdata_o = '0;
-    reg_err_o   = 1'b0;
-    if (reg_req_i) begin
-      if (ctrl_hit) begin
-        reg_err_o = reg_write_i && ctrl_refused;
-        if (!reg_write_i) begin
-          reg_rdata_o[CtrlStopOnError] = stop_on_error_q;
-        end
-      end else if (status_hit) begin
-        if (!reg_write_i) begin
-          reg_rdata_o[StatusCapturing] = capturing_i;
-          reg_rdata_o[StatusStopped] = stopped_i;
-          reg_rdata_o[StatusReading] = reading_i;
-          reg_rdata_o[StatusPlaying] = playing_i;
-          reg_rdata_o[StatusCommitted] = committed_i;
-          reg_rdata_o[StatusCountLsb+:SpyCountWidth] = count_i;
-        end
-      end else if (first_hit) begin
-        if (!reg_write_i) begin
-          reg_rdata_o[SpyIndexWidth-1:0] = first_i;
-        end
-      end else if (start_hit) begin
-        if (!reg_write_i) begin
-          reg_rdata_o[SpyIndexWidth-1:0] = start_q;
-        end
-      end else if (len_hit) begin
-        reg_err_o = reg_write_i && len_refused;
-        if (!reg_write_i) begin
-          reg_rdata_o[SpyCountWidth-1:0] = len_q;
-        end
-      end else begin
-        reg_err_o = 1'b1;
-      end
+    rdata   = '0;
+    refused = 1'b0;
+    if (ctrl_hit) begin
+      refused = reg_write_i && ctrl_refused;
+      rdata[CtrlStopOnError] = stop_on_error_q;
+    end else if (status_hit) begin
+      rdata[StatusCapturing] = capturing_i;
+      rdata[StatusStopped] = stopped_i;
+      rdata[StatusReading] = reading_i;
+      rdata[StatusPlaying] = playing_i;
+      rdata[StatusCommitted] = committed_i;
+      rdata[StatusCountLsb+:SpyCountWidth] = count_i;
+    end else if (first_hit) begin
+      rdata[SpyIndexWidth-1:0] = first_i;
+    end else if (start_hit) begin
+      rdata[SpyIndexWidth-1:0] = start_q;
+    end else if (len_hit) begin
+      refused = reg_write_i && len_refused;
+      rdata[SpyCountWidth-1:0] = len_q;
+    end else begin
+      refused = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      err_q   <= 1'b0;
+    end else begin
+      rdata_q <= rdata;
+      err_q   <= refused;
+    end
+  end
+
+  assign reg_rdata_o = rdata_q;
+  assign reg_err_o   = err_q;
 
   // settings
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,13 +163,13 @@ module nb_spy_regs
       start_q         <= '0;
       len_q           <= '0;
     end else begin
-      if (ctrl_write && !ctrl_refused) begin
+      if (ctrl_write) begin
         stop_on_error_q <= reg_wdata_i[CtrlStopOnError];
       end
       if (start_write) begin
         start_q <= reg_wdata_i[SpyIndexWidth-1:0];
       end
-      if (len_write && !len_refused) begin
+      if (len_write) begin
         len_q <= wdata_len;
       end
     end
@@ -179,7 +187,10 @@ module nb_spy_regs
              read_o || play_o |-> (spy_count_t'(start_q) < count_i) && (len_q <= count_i))
   `NB_ASSERT(play_when_running, play_o |-> running_i)
   `NB_ASSERT(len_in_range, (len_q != '0) |-> len_q <= spy_count_t'(SpyEntries))
-  `NB_ASSERT(reg_known, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))
+  // Only a register command can make an accepted write refusable, and none completes between the
+  // setup phase and the completion cycle, so a write accepted in the setup phase is still valid.
+  `NB_ASSERT(accepted_still_valid, accepted |-> !refused)
+  `NB_ASSERT_KNOWN(reg_known, {reg_rdata_o, reg_err_o})
   `NB_ASSERT_KNOWN(command_known, {arm_o, stop_o, read_o, play_o})
 
 endmodule

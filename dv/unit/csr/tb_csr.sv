@@ -42,7 +42,7 @@ module tb_csr
   // control out
   logic enable, sw_resync, commit_req, default_accept, counter_clear, sine_we;
   logic [12:0] orbit_len, quiet_len;
-  logic [7:0] resync_delay, sine_addr, sine_raddr;
+  logic [7:0] resync_delay, sine_addr;
   logic [ 5:0] out_delay;
   logic [NumLinks-1:0] link_en;
   logic [Dr2ShiftWidth-1:0] dr2_shift;
@@ -73,28 +73,41 @@ module tb_csr
   logic model_valid, copying, pending, commit_done, commit_abort;
   logic [15:0] abort_count;
 
-  // monitor and spy register port, answered by a responder of the bench
-  logic        ext_req;
-  logic        ext_write;
-  logic [11:0] ext_addr;
-  logic [31:0] ext_wdata;
-  logic [31:0] ext_rdata;
-  logic        ext_err;
-  int unsigned ext_seen;
-  logic [11:0] ext_last_addr;
-  logic        ext_last_write;
-  logic [31:0] ext_last_wdata;
+  // Monitor and spy registers, answered by responders of the bench. Like the units, each one
+  // registers its answer to the held bus in every cycle, refuses its top 16 bytes and then reads 0.
+  // The salt stands for unit state that changes between the setup phase and the access cycle.
+  localparam int unsigned MonUnit = 0;
+  localparam int unsigned SpyUnit = 1;
+  localparam logic [19:0] MonTag = 20'hA5C3E;
+  localparam logic [19:0] SpyTag = 20'h5A3C1;
+  logic [1:0] unit_req;
+  logic [1:0][31:0] unit_rdata;
+  logic [1:0] unit_err;
+  logic [11:0] unit_salt = '0;
+  int unsigned unit_seen[2] = '{0, 0};
+  logic [11:0] unit_last_addr[2];
+  logic unit_last_write[2];
+  logic [31:0] unit_last_wdata[2];
 
-  // like the monitor and spy registers, a refused access reads 0
-  assign ext_err   = ext_addr >= 12'hC00;
-  assign ext_rdata = ext_err ? '0 : {20'hA5C3E, ext_addr};
+  function automatic bit unit_refuses(logic [11:0] addr);
+    return addr[8:4] == 5'h1F;
+  endfunction
+
+  function automatic logic [31:0] unit_answer(int unsigned unit, logic [11:0] addr);
+    if (unit_refuses(addr)) return '0;
+    return {(unit == MonUnit) ? MonTag : SpyTag, addr ^ unit_salt};
+  endfunction
 
   always @(posedge clk) begin
-    if (ext_req) begin
-      ext_seen++;
-      ext_last_addr  <= ext_addr;
-      ext_last_write <= ext_write;
-      ext_last_wdata <= ext_wdata;
+    for (int unsigned u = 0; u < 2; u++) begin
+      unit_rdata[u] <= unit_answer(u, paddr);
+      unit_err[u]   <= unit_refuses(paddr) || (unit_salt == 12'hFFF);
+      if (unit_req[u]) begin
+        unit_seen[u]++;
+        unit_last_addr[u]  <= paddr;
+        unit_last_write[u] <= pwrite;
+        unit_last_wdata[u] <= pwdata;
+      end
     end
   end
 
@@ -136,7 +149,6 @@ module tb_csr
       .sine_we_o          (sine_we),
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
-      .sine_raddr_o       (sine_raddr),
       .sine_rdata_i       (sine_rdata),
       .shd_req_o          (shd_req),
       .shd_write_o        (shd_write),
@@ -164,12 +176,12 @@ module tb_csr
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
       .abort_count_i      (abort_count),
-      .ext_req_o          (ext_req),
-      .ext_write_o        (ext_write),
-      .ext_addr_o         (ext_addr),
-      .ext_wdata_o        (ext_wdata),
-      .ext_rdata_i        (ext_rdata),
-      .ext_err_i          (ext_err),
+      .mon_req_o          (unit_req[MonUnit]),
+      .mon_rdata_i        (unit_rdata[MonUnit]),
+      .mon_err_i          (unit_err[MonUnit]),
+      .spy_req_o          (unit_req[SpyUnit]),
+      .spy_rdata_i        (unit_rdata[SpyUnit]),
+      .spy_err_i          (unit_err[SpyUnit]),
       .mon_snapshot_i     (1'b0),
       .spy_stopped_i      (1'b0),
       .spy_done_i         (1'b0)
@@ -207,7 +219,8 @@ module tb_csr
       .abort_count_o      (abort_count)
   );
 
-  // sine table as the feature unit holds it
+  // sine table as the feature unit holds it, read from the held address into a flop, with a
+  // write of the same cycle forwarded
   logic [15:0] sine_table[256];
   int unsigned sine_writes = 0;
   always @(posedge clk) begin
@@ -215,8 +228,8 @@ module tb_csr
       sine_table[sine_addr] <= sine_wdata;
       sine_writes++;
     end
+    sine_rdata <= (sine_we && sine_addr == paddr[9:2]) ? sine_wdata : sine_table[paddr[9:2]];
   end
-  assign sine_rdata = sine_table[sine_raddr];
 
   always #1 clk = ~clk;
 
@@ -410,28 +423,43 @@ module tb_csr
     rd('h024, 300);
   endtask
 
-  // accesses at 0x800 and above go to the register port, which answers in the same cycle
+  // 0x800 to 0x9FF belong to the monitor and 0xA00 to 0xBFF to the spy, which answer from flops
+  // of their own; nb_csr refuses 0xC00 and above itself
   task automatic test_ext();
-    int unsigned addrs[$] = '{'h800, 'h804, 'h9FC, 'hA00, 'hA10, 'hBFC, 'hC00, 'hFFC};
-    int unsigned seen_before;
+    int unsigned addrs[$] = '{'h800, 'h804, 'h9EC, 'h9F0, 'h9FC, 'hA00, 'hA10, 'hBF4, 'hBFC, 'hC00,
+                              'hFFC};
+    int unsigned seen_before[2];
     foreach (addrs[i]) begin
-      bit refused = addrs[i] >= 'hC00;
+      bit unmapped = addrs[i] >= 'hC00;
+      int unsigned unit = (addrs[i] >= 'hA00) ? SpyUnit : MonUnit;
+      bit refused = unmapped || unit_refuses(12'(addrs[i]));
       logic [31:0] value = 32'h1234_0000 | addrs[i];
-      seen_before = ext_seen;
+      seen_before = unit_seen;
       wr(addrs[i], value, refused);
-      check(ext_seen == seen_before + 1, $sformatf("write 0x%03x: one register port request", addrs[i]));
-      check(ext_last_addr == 12'(addrs[i]) && ext_last_write && ext_last_wdata == value,
-            $sformatf("write 0x%03x: address, direction and data at the port", addrs[i]));
-      seen_before = ext_seen;
-      rd(addrs[i], refused ? 32'h0 : {20'hA5C3E, 12'(addrs[i])}, refused);
-      check(ext_seen == seen_before + 1, $sformatf("read 0x%03x: one register port request", addrs[i]));
-      check(ext_last_addr == 12'(addrs[i]) && !ext_last_write,
-            $sformatf("read 0x%03x: address and direction at the port", addrs[i]));
+      for (int unsigned u = 0; u < 2; u++) begin
+        check(unit_seen[u] == seen_before[u] + ((!unmapped && u == unit) ? 1 : 0), $sformatf(
+              "write 0x%03x: requests of unit %0d", addrs[i], u));
+      end
+      if (!unmapped) begin
+        check(unit_last_addr[unit] == 12'(addrs[i]) && unit_last_write[unit]
+              && unit_last_wdata[unit] == value,
+              $sformatf("write 0x%03x: address, direction and data at completion", addrs[i]));
+      end
+      seen_before = unit_seen;
+      rd(addrs[i], refused ? 32'h0 : unit_answer(unit, 12'(addrs[i])), refused);
+      for (int unsigned u = 0; u < 2; u++) begin
+        check(unit_seen[u] == seen_before[u] + ((!unmapped && u == unit) ? 1 : 0), $sformatf(
+              "read 0x%03x: requests of unit %0d", addrs[i], u));
+      end
+      if (!unmapped) begin
+        check(unit_last_addr[unit] == 12'(addrs[i]) && !unit_last_write[unit],
+              $sformatf("read 0x%03x: address and direction at completion", addrs[i]));
+      end
     end
-    seen_before = ext_seen;
+    seen_before = unit_seen;
     foreach (regs[i]) rd(regs[i].addr, regs[i].reset);
     rd('h3FC, 0, 1);
-    check(ext_seen == seen_before, "no register port request below 0x800");
+    check(unit_seen == seen_before, "no unit request below 0x800");
   endtask
 
   task automatic test_unmapped();
@@ -762,17 +790,37 @@ module tb_csr
       rd('h400 + 4 * 77, 32'h5A5A);
       rd('h400 + 4 * 78, 32'h1234);
     end
-    // register port reads are requested in the setup phase, once
+    // a unit answer is the one registered in the setup phase, and the unit request is a pulse in
+    // the completion cycle only, for a read as for a write
+    unit_salt = 12'h0F0;
     fork
-      rd('h804, {20'hA5C3E, 12'h804});
+      apb('h804, 0, 0, 0, rdata, err);
       begin
         #0.1;
-        check(ext_req && !ext_write && ext_addr == 12'h804, "register port read in setup");
+        check(unit_req == 2'b00, "no unit request in the setup phase");
+        tick();
+        unit_salt = 12'hFFF;
+        #0.1;
+        check(unit_req == 2'b01, "monitor request in the completion cycle");
         tick();
         #0.1;
-        check(!ext_req, "no register port request in the access cycle of a read");
+        check(unit_req == 2'b00, "unit request is a pulse");
       end
     join
+    check(rdata == {MonTag, 12'h804 ^ 12'h0F0} && !err, $sformatf(
+          "monitor read 0x%08x, setup-phase answer expected", rdata));
+    unit_salt = 12'hFFF;
+    tick();
+    fork
+      apb('hA08, 1, 32'h55, 4'hF, rdata, err);
+      begin
+        tick();
+        unit_salt = 12'h000;
+      end
+    join
+    check(err, "spy write refused as in its setup phase");
+    rd('hA08, {SpyTag, 12'hA08});
+    unit_salt = 12'h000;
   endtask
 
   // the run-start alignment needs at least ResyncDelayMin cycles, smaller values are refused
@@ -828,7 +876,7 @@ module tb_csr
       wr('h008, 0);
       check(ht_threshold == 0 && dr2_shift == 0, "no feature register at the outputs");
       check(sine_writes == writes_before, "no sine table write");
-      check(sine_raddr == 0 && sine_addr == 0 && sine_wdata == 0, "sine port tied off");
+      check(sine_addr == 0 && sine_wdata == 0, "sine port tied off");
     end else begin
       for (int shift = 0; shift < 16; shift++) begin
         wr('h03C, 32'hFFFF_FFF0 | shift);

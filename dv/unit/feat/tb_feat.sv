@@ -367,17 +367,24 @@ module tb_feat;
     end
   end
 
-  // register readback against the written values, 0 after reset
+  // register readback against the written values, 0 after reset, one cycle after its address
+  // and with a write of the address cycle already applied
+  logic [SineIndexWidth-1:0] sine_raddr_q = '0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (sine_shadow[i]) sine_shadow[i] <= '0;
     end else begin
       checks++;
-      if (obj_sine_rdata !== sine_shadow[sine_raddr]) begin
+      if (obj_sine_rdata !== sine_shadow[sine_raddr_q]) begin
         fail($sformatf(
-             "SINE[%0d] reads %h, expected %h", sine_raddr, obj_sine_rdata, sine_shadow[sine_raddr]
+             "SINE[%0d] reads %h, expected %h",
+             sine_raddr_q,
+             obj_sine_rdata,
+             sine_shadow[sine_raddr_q]
              ));
       end
+      sine_raddr_q <= sine_raddr;
       checks++;
       if (twr_sine_rdata !== '0)
         fail($sformatf("tower sine read port %h, expected 0", twr_sine_rdata));

@@ -4,7 +4,8 @@ module tb_mon
     parameter int unsigned DecisionDelay = 20
 );
 
-  localparam int unsigned OrbitLen = 32;
+  // a whole bank is read back within one orbit, at two cycles per register access
+  localparam int unsigned OrbitLen = 64;
   localparam int unsigned WatchdogCycles = 200000;
   localparam longint unsigned CountMax = 64'hFFFF_FFFF;
 
@@ -294,16 +295,18 @@ module tb_mon
     end
   end
 
-  // register access, completing in the cycle it is driven
+  // register access as nb_csr makes it: the bus is held from a setup cycle, the request is raised
+  // in the completion cycle, and the bus carries noise between accesses
   task automatic reg_access(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     while (bus_busy) @(negedge clk);
     bus_busy = 1;
     @(negedge clk);
-    reg_req   = 1'b1;
     reg_write = write;
     reg_addr  = addr;
     reg_wdata = wdata;
+    @(negedge clk);
+    reg_req = 1'b1;
     #0.5;
     rdata = reg_rdata;
     err   = reg_err;
@@ -311,7 +314,9 @@ module tb_mon
     #0.1;
     if (write && !err && addr == AddrWindow && rst_n) m_window = wdata[15:0];
     reg_req   = 1'b0;
-    reg_write = 1'b0;
+    reg_write = chance(50);
+    reg_addr  = 12'(rnd());
+    reg_wdata = rnd();
     bus_busy  = 0;
   endtask
 
@@ -520,15 +525,16 @@ module tb_mon
   endtask
 
   // bench shortcut: the live counters are loaded close to the top right after the window clears
-  // them, because 2^32 events do not fit a simulation
+  // them, because 2^32 events do not fit a simulation. The loaded counts keep the order that real
+  // traffic gives them (pass, raw and errors no greater than events), which the unit asserts.
   task automatic test_saturation();
     longint unsigned start;
     preload = zero_counts();
-    preload.events = CountMax - 20;
-    preload.errors = CountMax - 3;
+    preload.events = CountMax - 6;
+    preload.errors = CountMax - 40;
     for (int a = 0; a < NumAlgos; a++) begin
-      preload.raw[a]  = CountMax - 3 * a;
-      preload.pass[a] = CountMax - a;
+      preload.raw[a]  = CountMax - 6 - 3 * a;
+      preload.pass[a] = preload.raw[a] - a;
     end
     preload.pass[NumAlgos-1] = 0;
     set_traffic(90, 10, 5, 50, 50);

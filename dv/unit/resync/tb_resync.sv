@@ -52,7 +52,7 @@ module tb_resync;
   // nb_csr outputs that this bench does not look at
   // verilator lint_off UNUSEDSIGNAL
   logic commit_req, default_accept, counter_clear, sine_we, shd_req, shd_write;
-  logic ext_req, ext_write;
+  logic mon_req, spy_req;
   logic [OutDelayWidth-1:0] out_delay;
   logic [NumLinks-1:0] link_en;
   logic [PtWidth-1:0] ht_threshold;
@@ -60,12 +60,11 @@ module tb_resync;
   algo_vec_t default_word, mask, veto;
   logic [NumAlgos-1:0][PrescaleWidth-1:0] prescale;
   logic [NumAlgos-1:0] prescale_clear;
-  logic [SineIndexWidth-1:0] sine_addr, sine_raddr;
+  logic [SineIndexWidth-1:0] sine_addr;
   logic [SineWidth-1:0] sine_wdata;
   row_addr_t shd_row;
   logic [WordIndexWidth-1:0] shd_word;
-  logic [ApbDataWidth-1:0] shd_wdata, ext_wdata;
-  logic [ApbAddrWidth-1:0] ext_addr;
+  logic [ApbDataWidth-1:0] shd_wdata;
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -107,7 +106,6 @@ module tb_resync;
       .sine_we_o          (sine_we),
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
-      .sine_raddr_o       (sine_raddr),
       .sine_rdata_i       ('0),
       .shd_req_o          (shd_req),
       .shd_write_o        (shd_write),
@@ -135,12 +133,12 @@ module tb_resync;
       .commit_done_i      (1'b0),
       .commit_abort_i     (1'b0),
       .abort_count_i      ('0),
-      .ext_req_o          (ext_req),
-      .ext_write_o        (ext_write),
-      .ext_addr_o         (ext_addr),
-      .ext_wdata_o        (ext_wdata),
-      .ext_rdata_i        ('0),
-      .ext_err_i          (1'b1),
+      .mon_req_o          (mon_req),
+      .mon_rdata_i        ('0),
+      .mon_err_i          (1'b1),
+      .spy_req_o          (spy_req),
+      .spy_rdata_i        ('0),
+      .spy_err_i          (1'b1),
       .mon_snapshot_i     (1'b0),
       .spy_stopped_i      (1'b0),
       .spy_done_i         (1'b0)

@@ -110,14 +110,21 @@ module tb_spy;
   event_t           at_valid                 [int];
   event_t           at_decision              [int];
 
-  // register access of the next cycle
+  // Register access as nb_csr makes it: the bus is held from a setup cycle, in which the unit
+  // registers its answer, and the request is raised in the completion cycle. A held access stays
+  // in setup until the model accepts it. The bus carries noise between accesses.
+  bit               acc_setup = 1'b0;
+  bit               acc_hold = 1'b0;
   bit               acc_pending = 1'b0;
   bit               acc_write;
   int               acc_addr;
   int               acc_data;
+  bit               acc_exp_err;
+  int               acc_exp_rdata;
   bit               acc_err;
   int               acc_rdata;
   int               acc_cycle = -1;
+  rng_t             bus_noise = new(32'h5EED_0002);
 
   // readout sink
   int               tready_percent = 100;
@@ -227,9 +234,15 @@ module tb_spy;
       due = e.due;
     end
     reg_req = acc_pending;
-    reg_write = acc_write;
-    reg_addr = 12'(acc_addr);
-    reg_wdata = acc_data;
+    if (acc_setup || acc_pending) begin
+      reg_write = acc_write;
+      reg_addr  = 12'(acc_addr);
+      reg_wdata = acc_data;
+    end else begin
+      reg_write = bus_noise.next() & 1;
+      reg_addr  = 12'(bus_noise.next());
+      reg_wdata = bus_noise.next();
+    end
     tready = rng.below(100) < tready_percent;
   endfunction
 
@@ -380,15 +393,12 @@ module tb_spy;
       check_pulses();
     end
     if (acc_pending) begin
-      int rdata;
-      bit err;
-      err = mdl.answer(acc_write, acc_addr, acc_data, running, cur, rdata);
-      check_eq($sformatf("reg_err at %h", acc_addr), reg_err, err);
-      check_eq($sformatf("reg_rdata at %h", acc_addr), reg_rdata, rdata);
+      check_eq($sformatf("reg_err at %h", acc_addr), reg_err, acc_exp_err);
+      if (!acc_write) check_eq($sformatf("reg_rdata at %h", acc_addr), reg_rdata, acc_exp_rdata);
       acc_err   = reg_err;
       acc_rdata = reg_rdata;
       acc_cycle = cur;
-      if (acc_write && !err) begin
+      if (acc_write && !acc_exp_err) begin
         if (acc_addr == AddrCtrl && (acc_data & CtrlStop) && mdl.playing) cancel_playback();
         armed_now = (acc_addr == AddrCtrl) && ((acc_data & CtrlArm) != 0);
         mdl.apply_write(acc_addr, acc_data, cur);
@@ -396,6 +406,16 @@ module tb_spy;
         if (acc_addr == AddrCtrl && (acc_data & CtrlPlay)) start_playback();
       end
       acc_pending = 1'b0;
+    end
+    // the answer is judged by the state of the setup cycle
+    if (acc_setup) begin
+      int rdata;
+      acc_exp_err   = mdl.answer(acc_write, acc_addr, acc_data, running, cur, rdata);
+      acc_exp_rdata = rdata;
+      if (!(acc_hold && acc_exp_err)) begin
+        acc_setup   = 1'b0;
+        acc_pending = 1'b1;
+      end
     end
     if (commit_done) begin
       if (rst_n) mdl.commit_done(armed_now);
@@ -449,10 +469,23 @@ module tb_spy;
   endtask
 
   task automatic access (bit write, int addr, int data = 0);
-    acc_pending = 1'b1;
+    acc_setup = 1'b1;
+    acc_hold = 1'b0;
     acc_write = write;
     acc_addr = addr;
     acc_data = data;
+    step();
+    step();
+  endtask
+
+  // an access whose setup cycle is the first one in which the model accepts it
+  task automatic access_when_accepted(bit write, int addr, int data = 0);
+    acc_setup = 1'b1;
+    acc_hold = 1'b1;
+    acc_write = write;
+    acc_addr = addr;
+    acc_data = data;
+    do step(); while (acc_setup);
     step();
   endtask
 

@@ -81,7 +81,7 @@ task automatic test_stop_command();
   access (1'b1, AddrCtrl, CtrlArm);
   run_events(37);
   // stop in the read cycle of the 38th event, which is still captured, with decisions in flight
-  run(3);
+  run(2);
   access (1'b1, AddrCtrl, CtrlStop);
   check_eq("stop in a read cycle", slot_start, 1);
   check_eq("decisions in flight", mdl.last_decision, cur + DecisionDelay);
@@ -102,9 +102,9 @@ task automatic test_stop_command();
 
   // an arm in a read cycle, then a stop in the next read cycle: one entry, its decision in flight
   live_traffic = 1'b1;
-  while ((cur + 1 - slot_base) % SlotCycles != 0) step();
+  while ((cur + 2 - slot_base) % SlotCycles != 0) step();
   access (1'b1, AddrCtrl, CtrlArm);
-  run(3);
+  run(2);
   access (1'b1, AddrCtrl, CtrlStop);
   wait_stopped();
   check_ring(1, 0);
@@ -279,7 +279,7 @@ endtask
 
 // a commit completion in the cycle of the next access
 task automatic commit_with_access(bit write, int addr, int data = 0);
-  commit_at[cur+1] = 1'b1;
+  commit_at[cur+2] = 1'b1;
   access (write, addr, data);
 endtask
 
@@ -437,16 +437,13 @@ task automatic test_command_at_stop();
     access (1'b1, AddrCtrl, CtrlArm);
     run_events(20 + k);
     // stop in a read cycle, so the newest decision is still in flight
-    while ((cur + 1 - slot_base) % SlotCycles != 0) step();
+    while ((cur + 2 - slot_base) % SlotCycles != 0) step();
     access (1'b1, AddrCtrl, CtrlStop);
     access (1'b1, AddrStart, mdl.count - 2 + k);
     access (1'b1, AddrLen, 2 - k);
-    acc_err = 1'b1;
-    while (acc_err) begin
-      check_eq("stopped before the last decision", mdl.state, ModelDrain);
-      access (1'b1, AddrCtrl, command);
-    end
-    check_eq("command in the first stopped cycle", acc_cycle, stopped_cycle);
+    check_eq("stopped before the last decision", mdl.state, ModelDrain);
+    access_when_accepted(1'b1, AddrCtrl, command);
+    check_eq("command judged in the first stopped cycle", acc_cycle, stopped_cycle + 1);
     if (k == 0) wait_readout();
     else wait_playback();
   end
@@ -568,7 +565,7 @@ task automatic test_playback_cancel();
   // a stop in slot phase 3, with the next entry read and not yet handed over
   start_play(50, 30);
   while (pb_entries < 3) step();
-  while ((cur + 2 - slot_base) % SlotCycles != 0) step();
+  while ((cur + 3 - slot_base) % SlotCycles != 0) step();
   earlier = live_events;
   access (1'b1, AddrCtrl, CtrlStop);
   check_eq("stop in phase 3", (acc_cycle - slot_base) % SlotCycles, SlotCycles - 1);
@@ -591,7 +588,7 @@ task automatic test_playback_cancel();
   // a stop in the cycle that hands over the last entry ends it once
   start_play(0, 3);
   while (pb_entries < 2) step();
-  while (!((cur + 1 - slot_base) % SlotCycles == 0)) step();
+  while (!((cur + 2 - slot_base) % SlotCycles == 0)) step();
   access (1'b1, AddrCtrl, CtrlStop);
   check_eq("stop with the last entry", pb_entries, 3);
   wait_playback();
