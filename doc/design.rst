@@ -125,9 +125,9 @@ Module              Function
                     table indices of 4 objects per cycle
 ``nb_feat_sine``    bits ``4s+3:4s`` of every sine table entry in flops,
                     written from the ``SINE`` registers, with the 8 table
-                    lookups of ``nb_feat_mht`` and one read port for
-                    register readback. ``nb_feat`` holds four, one per
-                    slice ``s``
+                    lookups of ``nb_feat_mht`` and one registered read
+                    port for register readback. ``nb_feat`` holds four,
+                    one per slice ``s``
 ==================  =======================================================
 
 The eight lookups of 256 entries are most of the logic of the missing-HT
@@ -376,26 +376,25 @@ Registers
 
 ``nb_csr`` decodes the 12-bit APB address in the setup phase and answers
 every access without a wait state, except ``MODEL_DATA`` reads, which
-wait one cycle for the shadow macro. Addresses from 0x800 up are passed
-to ``nb_mon`` and ``nb_spy`` on a register port that answers in the same
-cycle.
+wait one cycle for the shadow macro. The ranges from 0x800 (``nb_mon``)
+and 0xA00 (``nb_spy``) and the sine table in ``nb_feat`` hold their own
+registers. ``nb_csr`` refuses 0xC00 and above itself. The shadow model
+port (``MODEL_ADDR``, ``MODEL_DATA``, the request to ``nb_mdl`` and the
+wait state) is the submodule ``nb_csr_model``.
 
 Every request that leaves ``nb_csr`` for the control logic of another
 unit comes from a flop: the ``CTRL.RESYNC`` and ``CTRL.COMMIT`` strobes
-to ``nb_ttc`` and ``nb_mdl``, the shadow model port to ``nb_mdl`` and
-register port writes to ``nb_mon`` and ``nb_spy`` (request, direction,
-address and write data). APB holds the address, direction, write data
-and strobes from the setup phase to the end of the transfer, so each request is
-decoded in the cycle before the first access cycle (the setup phase, or
-an access cycle held off in the first cycle after reset) and its flop is
-high in that first access cycle. ``CTRL`` and the register port accesses
-complete in it and the shadow port takes its request in it, so the
-strobes fall in the cycle in which the write completes, as a decode of
-the access cycle would place them, and no APB input reaches the restart
-logic of ``nb_ttc``, the commit logic of ``nb_mdl`` or the command decode
-of ``nb_spy`` in the same cycle. Assertions check that each registered
-request equals the decode of its access cycle and that the strobes are
-one-cycle pulses.
+to ``nb_ttc`` and ``nb_mdl``, the shadow model port to ``nb_mdl`` and the
+request strobes to ``nb_mon`` and ``nb_spy``. APB holds the address,
+direction, write data and strobes from the setup phase to the end of the
+transfer, so each request is decoded in the cycle before the first access
+cycle (the setup phase, or an access cycle held off in the first cycle
+after reset) and its flop is high in that first access cycle. The
+strobes therefore fall in the cycle in which the access completes, as a
+decode of the access cycle would place them, and no APB input reaches the
+restart logic of ``nb_ttc`` or the commit logic of ``nb_mdl`` in the same
+cycle. Assertions check that each registered request equals the decode
+of its access cycle and that the strobes are one-cycle pulses.
 
 The ``CTRL.RESYNC`` strobe is raised only by a write that leaves
 ``ENABLE`` set. The enable that ``nb_csr`` gives the other units is the
@@ -406,35 +405,46 @@ run-start resync. ``nb_ttc`` reports a restart as scheduled only once
 the run has started, or for a resync that falls between the run-start
 resync and the run start.
 
-``prdata`` and ``pslverr`` leave flops. The read mux and the refusal
-checks work on the address of the setup phase, and their result is
-registered at its end, so no APB input reaches ``prdata`` or
-``pslverr`` in the same cycle and no wait state is added. Register port
-reads have no side effect, so ``nb_csr`` raises the register port
-request with the setup-phase address for a read (register port writes
-keep their registered request in the completion cycle). The sine table
-read port takes the same address. ``INT_CAUSE``, ``EVENT_COUNT`` and
-``ERROR_COUNT`` are read from the next-state values of their flops, and a
-``LINK_STATUS`` clear or ``SINE`` write still on its way to its unit is
-applied to the read, so those reads match a decode in the completion
-cycle. Three answers are taken in their completion cycle, from flops
-outside ``nb_csr``: the ``MODEL_DATA`` read data and error, which the
-shadow port gives one cycle after its request, and the error of a
-``MODEL_DATA`` or register port write, which depends on the state of
-``nb_mdl`` or ``nb_spy`` in that cycle. Their paths start at flops of
-``nb_csr``, ``nb_mdl`` and ``nb_spy``. The register port address is
-``paddr`` for a read and the registered address for a write, so ``paddr``
-lies on the structural path from that address to the write error, but a
-write always selects the registered address there and the path is false.
-An assertion checks that the registered error equals the refusal decoded
-in the completion cycle.
+Register reads
+~~~~~~~~~~~~~~
 
-The read data is gated only by the read refusals (unmapped address and
-shadow error). A register port read is refused for its address alone,
-and ``nb_mon`` and ``nb_spy`` then answer 0 (an assertion checks it), so
-the register port error, which also carries the write value checks of
-``nb_spy``, stays off the read data path, and no write data reaches the
-read data.
+``prdata`` and ``pslverr`` are a mux of flops, so that no path between
+units is left to the port budgets alone. The address, direction and write
+data go from the APB ports to ``nb_mon``, ``nb_spy`` and the sine table
+without passing through ``nb_csr``. In the setup phase every register
+holder decodes the held address and registers its read data and its
+refusal: ``nb_csr`` for its own registers, ``nb_mon`` and the register
+block of ``nb_spy`` in every cycle, and each slice of the sine table for
+the entry that bits 9:2 select. ``nb_csr`` registers in the same cycle
+which of them answers, and in the first access cycle drives the selected
+flop to ``prdata`` and the OR of the refusals of the selected holder to
+``pslverr``. No APB input reaches ``prdata`` or ``pslverr`` in the same
+cycle.
+
+``nb_mon`` and ``nb_spy`` get a request strobe in the completion cycle
+of each access to their range and act on a write there, with the held
+write data. A write is accepted or refused in the setup phase and acts as
+judged. Nothing that makes a spy command refusable changes without a
+register command in between, so a write accepted in the setup phase is
+still valid when it acts, which an assertion in ``nb_spy_regs`` checks.
+The one state that changes on its own is the end of the run, which
+follows a ``CTRL.ENABLE`` clear by a cycle. ``nb_core`` therefore gives
+the spy the run as running only while ``CTRL.ENABLE`` is also set, so
+that a ``PLAY`` right after the disabling write is refused, and a
+playback ends in the cycle after that write.
+
+``INT_CAUSE``, ``EVENT_COUNT`` and ``ERROR_COUNT`` are read from the
+next-state values of their flops, a ``LINK_STATUS`` clear still on its
+way to its link is applied to the read in ``nb_csr``, and a ``SINE``
+write that lands in the setup phase is forwarded in the table slice, so
+those reads match a decode in the completion cycle. Two answers are taken
+in their completion cycle, from ``nb_mdl``: the ``MODEL_DATA`` read data
+and error, one cycle after the request, and the error of a
+``MODEL_DATA`` write, which depends on the commit state in that cycle.
+Those paths start at flops of ``nb_csr`` and ``nb_mdl``, pass the
+refusal decode of ``nb_mdl`` and end at the ports. A refused read gives
+0, because every holder answers 0 for an address it refuses and
+``nb_csr`` gates its own read data by the refusal.
 
 A write is refused when a timing register is written while enabled, and
 when ``ORBIT_LEN``, ``QUIET_LEN`` or ``RESYNC_DELAY`` is outside its

@@ -588,6 +588,9 @@ The status that other parts of the block report (``STATUS``, ``EPOCH``,
 of the setup phase, so a change in the access cycle shows in the next
 read. A ``MODEL_DATA`` read returns the shadow word at ``MODEL_ADDR`` as
 its first access cycle finds it.
+A write to a register from 0x800 up is accepted or refused by the state
+of the monitor and the spy in the cycle of its setup phase, the state that
+a read with the same setup phase returns, and it acts in its access cycle.
 Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
 to one of them while enabled is refused with ``pslverr`` and changes
 nothing.
@@ -836,7 +839,8 @@ A ``SPY_CTRL`` write carries at most one of ``ARM``, ``STOP``, ``READ``
 and ``PLAY``. A write that sets more than one is refused with ``pslverr``.
 A write with none only sets ``STOP_ON_ERROR``. ``READ`` or ``PLAY`` when
 not stopped, or while a readout or playback runs, ``PLAY`` while the run
-is stopped, ``ARM`` while a readout or playback runs, and ``READ`` or
+is stopped (``CTRL.ENABLE`` or ``STATUS.running`` is 0), ``ARM`` while a
+readout or playback runs, and ``READ`` or
 ``PLAY`` with a range refused as above are refused with ``pslverr``. A
 refused ``SPY_CTRL`` write changes nothing, ``STOP_ON_ERROR`` included.
 A ``STOP`` alone is never refused. It ends a capture or a playback and
@@ -909,4 +913,8 @@ Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, 
 Commit pending when a playback ends early            the copy starts by the usual window
                                                      rules, as after a complete playback
 ``SPY_CTRL`` write with two or more commands         refused, ``STOP_ON_ERROR`` unchanged
+``READ`` or ``PLAY`` whose access cycle is the       refused, because its setup phase found
+first with ``SPY_STATUS.stopped``                    the capture still stopping
+``PLAY`` right after the write that clears           refused, although ``STATUS.running``
+``CTRL.ENABLE``                                      still reads 1 in its setup phase
 ==================================================  ======================================

@@ -68,7 +68,9 @@ Bench                  What it checks
 ``unit/csr_twr``       causes and the interrupt, refusals, RESYNC_DELAY 16, 17 and 255,
                        the object feature registers unmapped in the tower build,
                        MODEL_DATA, an access in the first cycle after reset, the
-                       registered RESYNC and COMMIT strobes in the completion cycle
+                       registered RESYNC and COMMIT strobes in the completion cycle,
+                       monitor, spy and sine answers registered in the setup phase
+                       and the unit request strobes in the completion cycle
 ``unit/resync``        ``nb_csr`` and ``nb_ttc`` together: the run start and restarts
                        by ``CTRL.RESYNC`` written in each phase of the grid at delays 17
                        to 21, 37 and 255, and the pin and the register in the same and
@@ -102,7 +104,7 @@ Bench                  What it checks
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset, the
                        committed bit, including an ``ARM`` in the completion cycle,
-                       ``READ`` and ``PLAY`` in the first stopped cycle,
+                       ``READ`` and ``PLAY`` judged in the first stopped cycle,
                        ranges that end at, wrap past or reach beyond the entries
                        captured, playbacks ended by ``STOP`` and by the end of the
                        run, command combinations and ``SPY_LEN`` values
