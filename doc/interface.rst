@@ -589,8 +589,8 @@ of the setup phase, so a change in the access cycle shows in the next
 read. A ``MODEL_DATA`` read returns the shadow word at ``MODEL_ADDR`` as
 its first access cycle finds it.
 A write to a register from 0x800 up is accepted or refused by the state
-of the monitor and the spy in the cycle of its setup phase, the state that
-a read with the same setup phase returns, and it acts in its access cycle.
+in the cycle of its setup phase, which a read with the same setup phase
+returns, and it acts in its access cycle.
 Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
 to one of them while enabled is refused with ``pslverr`` and changes
 nothing.
