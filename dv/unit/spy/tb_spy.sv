@@ -104,11 +104,11 @@ module tb_spy;
   int               error_at = -1;
   int               live_events = 0;
   int               epoch = 3;
-  bit               commit_at                [int];
+  bit               commit_at                      [int];
 
   // pipeline stages of the bench
-  event_t           at_valid                 [int];
-  event_t           at_decision              [int];
+  event_t           at_valid                       [int];
+  event_t           at_decision                    [int];
 
   // Register access as nb_csr makes it: the bus is held from a setup cycle, in which the unit
   // registers its answer, and the request is raised in the completion cycle. A held access stays
@@ -128,8 +128,8 @@ module tb_spy;
 
   // readout sink
   int               tready_percent = 100;
-  logic      [63:0] expect_beats             [$];
-  bit               expect_last              [$];
+  logic      [63:0] expect_beats                   [$];
+  bit               expect_last                    [$];
   bit               prev_wait = 1'b0;
   logic      [63:0] prev_tdata;
   bit               prev_tlast;
@@ -146,7 +146,7 @@ module tb_spy;
   int               pb_entries = 0;
   int               pb_skipped = 0;
   int               pb_cancels = 0;
-  algo_vec_t        due_at                   [int];
+  algo_vec_t        due_at                         [int];
 
   // pulses expected within a window of cycles
   int               done_from = -1;
@@ -470,10 +470,10 @@ module tb_spy;
 
   task automatic access (bit write, int addr, int data = 0);
     acc_setup = 1'b1;
-    acc_hold = 1'b0;
+    acc_hold  = 1'b0;
     acc_write = write;
-    acc_addr = addr;
-    acc_data = data;
+    acc_addr  = addr;
+    acc_data  = data;
     step();
     step();
   endtask
@@ -481,10 +481,10 @@ module tb_spy;
   // an access whose setup cycle is the first one in which the model accepts it
   task automatic access_when_accepted(bit write, int addr, int data = 0);
     acc_setup = 1'b1;
-    acc_hold = 1'b1;
+    acc_hold  = 1'b1;
     acc_write = write;
-    acc_addr = addr;
-    acc_data = data;
+    acc_addr  = addr;
+    acc_data  = data;
     do step(); while (acc_setup);
     step();
   endtask
