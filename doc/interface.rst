@@ -579,7 +579,9 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
-``prdata`` and ``pslverr`` are registered. A read sees every earlier
+``prdata`` and ``pslverr`` come from flops through a mux whose select is
+registered, so no APB input reaches them in the same cycle, and they are
+0 outside the completion cycle. A read sees every earlier
 write. ``INT_CAUSE``, ``EVENT_COUNT``, ``ERROR_COUNT`` and the registers
 that only APB writes change return their value in the completion cycle.
 The status that other parts of the block report (``STATUS``, ``EPOCH``,
