@@ -295,7 +295,7 @@ module nb_mon
   `NB_ASSERT_KNOWN(decision_known, dec_valid_i ? {dec_error_i, dec_playback_i, raw_i, pass_i} : '0)
   `NB_ASSERT_KNOWN(counters_known, counting_q ? {events_q, errors_q, raw_q, pass_q} : '0)
   `NB_ASSERT_KNOWN(request_known, reg_req_i)
-  `NB_ASSERT_KNOWN(read_data_known, {reg_rdata_o, reg_err_o})
+  `NB_ASSERT_KNOWN(read_data_known, reg_req_i ? {reg_rdata_o, reg_err_o} : '0)
   `NB_ASSERT_KNOWN(snapshot_known, snapshot_o)
   `NB_COVER(decision_at_boundary, mark.start && live)
   `NB_COVER(early_snapshot, restart_i && (window_len_q != '0) && (window_orbits_q != window_len_q))

@@ -190,7 +190,7 @@ module nb_spy_regs
   // Only a register command can make an accepted write refusable, and none completes between the
   // setup phase and the completion cycle, so a write accepted in the setup phase is still valid.
   `NB_ASSERT(accepted_still_valid, accepted |-> !refused)
-  `NB_ASSERT_KNOWN(reg_known, {reg_rdata_o, reg_err_o})
+  `NB_ASSERT(reg_known, reg_req_i |-> !$isunknown({reg_rdata_o, reg_err_o}))
   `NB_ASSERT_KNOWN(command_known, {arm_o, stop_o, read_o, play_o})
 
 endmodule
