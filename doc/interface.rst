@@ -594,7 +594,9 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
-``prdata`` and ``pslverr`` are registered. A read sees every earlier
+``prdata`` and ``pslverr`` come from flops through a mux whose select is
+registered, so no APB input reaches them in the same cycle, and they are
+0 outside the completion cycle. A read sees every earlier
 write. ``INT_CAUSE``, ``EVENT_COUNT``, ``ERROR_COUNT`` and the registers
 that only APB writes change return their value in the completion cycle.
 The status that other parts of the block report (``STATUS``, ``EPOCH``,
@@ -603,6 +605,9 @@ The status that other parts of the block report (``STATUS``, ``EPOCH``,
 of the setup phase, so a change in the access cycle shows in the next
 read. A ``MODEL_DATA`` read returns the shadow word at ``MODEL_ADDR`` as
 its first access cycle finds it.
+A write to a register from 0x800 up is accepted or refused by the state
+in the cycle of its setup phase, which a read with the same setup phase
+returns, and it acts in its access cycle.
 Timing registers can be written only while ``CTRL.ENABLE`` is 0. A write
 to one of them while enabled is refused with ``pslverr`` and changes
 nothing.
@@ -879,7 +884,8 @@ A ``SPY_CTRL`` write carries at most one of ``ARM``, ``STOP``, ``READ``
 and ``PLAY``. A write that sets more than one is refused with ``pslverr``.
 A write with none only sets ``STOP_ON_ERROR``. ``READ`` or ``PLAY`` when
 not stopped, or while a readout or playback runs, ``PLAY`` while the run
-is stopped, ``ARM`` while a readout or playback runs, and ``READ`` or
+is stopped (``CTRL.ENABLE`` or ``STATUS.running`` is 0), ``ARM`` while a
+readout or playback runs, and ``READ`` or
 ``PLAY`` with a range refused as above are refused with ``pslverr``. A
 refused ``SPY_CTRL`` write changes nothing, ``STOP_ON_ERROR`` included.
 A ``STOP`` alone is never refused. It ends a capture or a playback and
@@ -959,9 +965,13 @@ Commit pending when a playback ends early            the copy starts by the usua
 ``ARM`` in the cycle ``stopped`` is set              ``SPY_STOPPED`` is raised, and capture
                                                      restarts at ring index 0
 ``STOP`` between a capture stop and ``stopped``      does nothing
-``READ`` or ``PLAY`` as ``stopped`` is set           accepted, with the newest decision in
-                                                     the ring
+``READ`` or ``PLAY`` whose setup phase is the       accepted, with the newest decision in
+cycle ``stopped`` is set                             the ring
 Resync restart during a playback                     the playback goes on, one entry per
                                                      slot, with crossings from 0 after the
                                                      restart and the new window skipped
+``READ`` or ``PLAY`` whose access cycle is the       refused, because its setup phase found
+first with ``SPY_STATUS.stopped``                    the capture still stopping
+``PLAY`` right after the write that clears           refused, although ``STATUS.running``
+``CTRL.ENABLE``                                      still reads 1 in its setup phase
 ==================================================  ======================================
