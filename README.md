@@ -168,20 +168,15 @@ by a test or by reasoning, with its reason.
 - A `MODEL_DATA` word never written reads as unknown in simulation, and a
   commit of a partly written model puts unknown values into the banks. The
   specification does not say what such words hold.
-- Weaknesses found by reading the RTL and not yet addressed: one reset
-  synchronizer drives the asynchronous reset of every flop, with no reset
-  distribution stage for a die of this size; every clock gate has its test
-  enable tied low, so the gated flops cannot be scanned; the monitor, spy
-  and sine-table register reads run from `apb_paddr_i` through another
-  unit and back to the read data flop of `nb_csr` in one cycle, which the
-  unit-by-unit layout times only through the port budgets, and
-  `apb_paddr_i` reaches `apb_pslverr_o` on a path that is false but has no
-  constraint; three assertions restate the assignment they follow
-  (`nb_rst_sync`, `nb_fsel`, `nb_mon`); the register map is spread over
-  four files; several widths and reserved ranges are written as numbers;
-  names of the form `shd_`, `pb_`, `fv_` and `evt_` are abbreviations; and
-  the stage register of valid, phase and bank is written out at each stage
-  of `nb_fsel`, `nb_tree_engine` and `nb_tree`.
+- Weaknesses found by reading the RTL and not yet addressed: the
+  `MODEL_DATA` write refusal and shadow read data pass logic of `nb_mdl`
+  between its flops and `apb_prdata_o`/`apb_pslverr_o` (no APB input is on
+  that path); scan test mode is not timed by the flow, which times the
+  functional mode only; the register map is spread over four files;
+  several widths and reserved ranges are written as numbers; names of the
+  form `shd_`, `pb_`, `fv_` and `evt_` are abbreviations; and the stage
+  register of valid, phase and bank is written out at each stage of
+  `nb_fsel`, `nb_tree_engine` and `nb_tree`.
 - A `LINK_STATUS` bit that is already set and is set again in the
   completion cycle of its clear stays set without a new `LINK_ERROR`
   cause, because the link unit sees the clear one cycle later. The
