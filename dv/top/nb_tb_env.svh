@@ -123,6 +123,24 @@ class nb_env;
   longint                    play_end_cycle;
   int                        replay_changed;
 
+  // spy status cycles
+  longint                    spy_last_read;
+  longint                    spy_stop_due;
+  longint                    spy_read_clear;
+  bit                        spy_playing;
+  longint                    play_clear;
+  longint                    play_loose_until;
+  longint                    spy_irq_loose_until;
+  bit               [   3:0] spy_flags_now;
+  bit               [   3:0] spy_flags_prev;
+  longint                    spy_capture_change;
+  longint                    spy_cause_at           [      $];
+  int                        spy_cause_bit          [      $];
+  longint                    spy_stopped_cycles     [      $];
+  longint                    spy_done_cycles        [      $];
+  bit                        irq_watch;
+  bit                        spy_last_held;
+
   // monitor windows as the reader sees them
   int                        mon_window;
   int                        mon_length;
@@ -249,6 +267,19 @@ class nb_env;
     spy_hold = 0;
     play_active = 0;
     play_queue.delete();
+    spy_last_read = -1;
+    spy_stop_due = 0;
+    spy_read_clear = -1;
+    spy_playing = 0;
+    play_clear = 0;
+    play_loose_until = -1;
+    spy_irq_loose_until = -1;
+    spy_flags_now = 0;
+    spy_flags_prev = 0;
+    spy_capture_change = -1;
+    spy_cause_at.delete();
+    spy_cause_bit.delete();
+    spy_last_held = 0;
     mon_window = 0;
     mon_length = 0;
     mon_orbits = 0;
@@ -291,6 +322,7 @@ class nb_env;
     end else apb.drive(cycle);
     foreach (links[l]) beats[l] = links[l].drive(cycle);
     bus.spy_tready = spy_ready_percent >= 100 ? 1'b1 : spy_rng.chance(spy_ready_percent);
+    if (spy_last_held && spy_beats.size() == 1) bus.spy_tready = 1'b0;
     rise = resync.drive(cycle);
     if (in_reset) return;
     if (rise) resync_event(cycle);
@@ -323,6 +355,7 @@ class nb_env;
     if (cycle == ready_cycle)
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    spy_status_step();
     txn = apb.sample(cycle);
     if (txn != null && read_cycle() && read_first(txn)) begin
       // The event read in this cycle is stamped with the state before the access, so it is read
@@ -344,6 +377,12 @@ class nb_env;
     while (link_error_at.size() != 0 && link_error_at[0] <= cycle) begin
       cause_seen[IrqLinkError] = 1;
       void'(link_error_at.pop_front());
+    end
+    for (int i = spy_cause_at.size() - 1; i >= 0; i--) begin
+      if (spy_cause_at[i] > cycle) continue;
+      cause_seen[spy_cause_bit[i]] = 1;
+      spy_cause_at.delete(i);
+      spy_cause_bit.delete(i);
     end
     while (mon_cause_next < mon_snaps.size() && mon_snaps[mon_cause_next].change <= cycle) begin
       cause_seen[IrqMonSnapshot] = 1;
@@ -466,11 +505,11 @@ class nb_env;
     entries  = spy_ring.size();
     if (commands > 1) return 1;
     if ((data & (SpyRead | SpyPlay)) != 0) begin
-      if (!spy_stopped || spy_reading || play_active) return 1;
+      if (!spy_stopped || spy_reading || spy_playing) return 1;
       if (spy_len == 0 || spy_start >= entries || spy_len > entries) return 1;
     end
     if ((data & SpyPlay) != 0 && !running) return 1;
-    if ((data & SpyArm) != 0 && (spy_reading || play_active)) return 1;
+    if ((data & SpyArm) != 0 && (spy_reading || spy_playing)) return 1;
     return 0;
   endfunction
 
@@ -491,6 +530,7 @@ class nb_env;
           refuse
           ));
     if (txn.err || refuse) return;
+    if (!txn.write && txn.addr == RegSpyStatus) spy_status_read(txn);
     if (txn.addr == RegModelData) begin
       model_word++;
       if (model_word == 16) begin
@@ -536,7 +576,7 @@ class nb_env;
         end else if (!txn.data[0] && enabled) begin
           if (running && window_prev) window_end("disable", txn.done_cycle);
           window_prev = 0;
-          if (play_active) play_end("the end of the run");
+          if (play_active) play_end("the end of the run", 1);
           enabled = 0;
           running = 0;
           run_known = 0;
@@ -842,9 +882,12 @@ class nb_env;
       spy_ring.push_back(kept);
       if (spy_ring.size() > SpyDepth) void'(spy_ring.pop_front());
       spy_total++;
+      spy_last_read = cycle;
       if (spy_stop_on_error && error) begin
         spy_capturing = 0;
-        spy_stopping  = 1;
+        spy_stopping = 1;
+        spy_stop_due = cycle + LatencySpec;
+        spy_capture_change = cycle;
       end
     end
   endfunction
@@ -1012,17 +1055,24 @@ class nb_env;
     // a command acts from the next read, which in slot phase 3 is the one of the next cycle
     spy_stop_on_error = txn.data[2];
     if (txn.data & SpyArm) begin
+      // an arm before the stop completes abandons it, with no SPY_STOPPED
       spy_ring.delete();
       spy_total = 0;
       spy_capturing = 1;
       spy_stopped = 0;
       spy_stopping = 0;
+      spy_last_read = -1;
+      spy_capture_change = cycle;
     end
     if ((txn.data & SpyStop) && spy_capturing) begin
       spy_capturing = 0;
       spy_stopping  = 1;
+      spy_stop_due  = cycle + 2;
+      if (spy_last_read >= 0 && spy_last_read + LatencySpec > spy_stop_due)
+        spy_stop_due = spy_last_read + LatencySpec;
+      spy_capture_change = cycle;
     end
-    if ((txn.data & SpyStop) && play_active) play_end("SPY_CTRL.STOP");
+    if ((txn.data & SpyStop) && play_active) play_end("SPY_CTRL.STOP", 0);
     if (txn.data & SpyRead) begin
       for (int j = 0; j < spy_len; j++) begin
         int index = spy_index(j);
@@ -1036,12 +1086,14 @@ class nb_env;
         end
       end
       spy_reading = 1;
+      spy_read_clear = -1;
     end
     if (txn.data & SpyPlay) begin
       play_queue.delete();
       for (int j = 0; j < spy_len; j++) play_queue.push_back(spy_ring[spy_index(j)]);
       play_first_slot = (txn.done_cycle - base) / 4 + 2;
       play_active = 1;
+      spy_playing = 1;
     end
   endfunction
 
@@ -1050,8 +1102,9 @@ class nb_env;
     return (spy_start + j) % spy_ring.size();
   endfunction
 
-  // entries not yet read are dropped, and every later slot is live
-  function void play_end(string why);
+  // Entries not yet read are dropped, and every later slot is live. SPY_STATUS.playing clears in
+  // the next cycle, except at the end of the run, where it may take until the third.
+  function void play_end(string why, bit run_end);
     if (verbose)
       $display(
           "cycle %0d: playback ended by %s, %0d entries dropped", cycle, why, play_queue.size()
@@ -1059,8 +1112,72 @@ class nb_env;
     play_queue.delete();
     play_active = 0;
     play_end_cycle = cycle;
+    play_clear = cycle + 1;
     spy_settle_until = cycle + 8;
-    cause_seen[IrqSpyDone] = 1;
+    if (run_end) begin
+      play_loose_until = cycle + 2;
+      spy_irq_loose_until = cycle + 4;
+    end
+  endfunction
+
+  function void spy_cause_later(int cause, longint at);
+    spy_cause_at.push_back(at);
+    spy_cause_bit.push_back(cause);
+    if (cause == IrqSpyStopped) spy_stopped_cycles.push_back(at);
+    else spy_done_cycles.push_back(at);
+  endfunction
+
+  function bit [7:0] spy_causes_due();
+    bit [7:0] due;
+    due = 0;
+    foreach (spy_cause_at[i]) if (spy_cause_at[i] <= cycle) due[spy_cause_bit[i]] = 1;
+    return due;
+  endfunction
+
+  // spy status changes of this cycle, ahead of the accesses that complete in it
+  function void spy_status_step();
+    if (spy_stopping && cycle >= spy_stop_due) begin
+      spy_stopping = 0;
+      spy_stopped  = 1;
+      spy_cause_later(IrqSpyStopped, cycle + 1);
+    end
+    if (spy_reading && spy_read_clear >= 0 && cycle >= spy_read_clear) begin
+      spy_reading = 0;
+      spy_read_clear = -1;
+      spy_cause_later(IrqSpyDone, cycle + 1);
+    end
+    if (spy_playing && !play_active && cycle >= play_clear) begin
+      spy_playing = 0;
+      spy_cause_later(IrqSpyDone, cycle + 1);
+    end
+    spy_flags_prev = spy_flags_now;
+    spy_flags_now  = {spy_playing, spy_reading, spy_stopped, spy_capturing};
+    // with only the spy causes enabled, irq_o follows them in every cycle
+    if (irq_watch && (int_enable & 8'h3F) == 0 && cycle > spy_irq_loose_until)
+      check(bus.irq === (((cause_seen | spy_causes_due()) & int_enable) != 0), $sformatf(
+            "irq_o %b, the spy causes 0x%02h with 0x%02h enabled give %b",
+            bus.irq,
+            cause_seen | spy_causes_due(),
+            int_enable,
+            ((cause_seen | spy_causes_due()) & int_enable) != 0
+            ));
+  endfunction
+
+  // SPY_STATUS is sampled in the setup cycle, the one before the completion
+  function void spy_status_read(nb_apb_txn txn);
+    bit [3:0] mask;
+    mask = 4'hF;
+    if (txn.done_cycle - 1 <= play_loose_until) mask[3] = 0;
+    // capturing changes in the cycle after an arm, a stop or the errored event that stops it
+    if (txn.done_cycle - 1 <= spy_capture_change + 1) mask[0] = 0;
+    check((txn.rdata[3:0] & mask) == (spy_flags_prev & mask), $sformatf(
+          "SPY_STATUS 0x%08h in cycle %0d (setup %0d), the spy model gives flags %04b (mask %04b)",
+          txn.rdata,
+          txn.done_cycle,
+          txn.done_cycle - 1,
+          spy_flags_prev,
+          mask
+          ));
   endfunction
 
   // cause bits in beat 16 run framing, missing, misaligned, late, resync, model
@@ -1115,10 +1232,10 @@ class nb_env;
           expected.data,
           expected.last
           ));
+    // reading clears in the cycle after the last beat
     if (spy_beats.size() == 0) begin
-      spy_reading = 0;
+      spy_read_clear   = cycle + 1;
       spy_settle_until = cycle + 4;
-      cause_seen[IrqSpyDone] = 1;
     end
   endfunction
 
@@ -1155,7 +1272,7 @@ class nb_env;
     item.check_score = !error;
     item.playback = 1;
     board.push(item);
-    if (play_queue.size() == 0) play_end("its last entry");
+    if (play_queue.size() == 0) play_end("its last entry", 0);
   endfunction
 
   // monitor windows: run start, restart, and every mon_length orbit starts

@@ -11,4 +11,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests.svh"
   `include "nb_tb_tests_link.svh"
   `include "nb_tb_tests_edge.svh"
+  `include "nb_tb_tests_spy.svh"
 endpackage

@@ -1,5 +1,6 @@
 typedef class nb_link_tests;
 typedef class nb_edge_tests;
+typedef class nb_spy_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -66,7 +67,10 @@ class nb_tests;
                                                  "disable_read", "run_start_edge",
                                                  "status_clear_meet", "beat3_phase",
                                                  "commit_edges", "enable_resync", "spy_random",
-                                                 "spy_cancel", "link_error_meet"})) begin
+                                                 "spy_cancel", "link_error_meet",
+                                                 "spy_stop_timing", "spy_arm_drain",
+                                                 "spy_ring_restart", "spy_status_end",
+                                                 "spy_play_resync"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -82,6 +86,11 @@ class nb_tests;
       "run_start_edge", "status_clear_meet", "beat3_phase", "commit_edges", "enable_resync": begin
         nb_edge_tests edges = new(env);
         edges.run_edge(name);
+      end
+      "spy_stop_timing", "spy_arm_drain", "spy_ring_restart", "spy_status_end",
+          "spy_play_resync": begin
+        nb_spy_tests spy = new(env);
+        spy.run_spy(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
@@ -930,11 +939,14 @@ class nb_tests;
     end
   endtask
 
+  // the spy model sets stopped at its cycle, and the read compares it
   task spy_stopped_wait(int limit, string what);
-    poll(RegSpyStatus, 1, 1, limit, what);
-    env.spy_stopped = 1;
-    env.spy_stopping = 0;
-    env.cause_seen[IrqSpyStopped] = 1;
+    longint start;
+    start = env.cycle;
+    while ((env.spy_capturing || env.spy_stopping) && env.cycle < start + limit) env.wait_cycles(1);
+    env.check(env.spy_stopped, $sformatf("%s: the spy model is not stopped", what));
+    wait (!apb_hold);
+    env.read_check(RegSpyStatus, 32'h2, 32'h3, what);
   endtask
 
   // stream a range out and wait for its last beat
