@@ -1694,9 +1694,10 @@ class nb_tests;
     command_at(RegCtrl, 0, stop_slot, stop_phase);
     expected_replays += stop_slot >= last ? length : play_slots(first, stop_slot);
     env.check(!env.play_active, "playback still runs after the end of the run");
-    env.wait_cycles(1);
+    // sampled in its setup cycle, the third after the disable
+    env.wait_cycles(2);
     read_free(RegSpyStatus, data, done);
-    env.check(done >= env.base + 4 * stop_slot + stop_phase + 3 && data[3] == 0, $sformatf(
+    env.check(done >= env.base + 4 * stop_slot + stop_phase + 4 && data[3] == 0, $sformatf(
               "SPY_STATUS 0x%08h in cycle %0d, %0d cycles after the disable",
               data,
               done,
