@@ -316,11 +316,10 @@ class nb_spy_tests extends nb_tests;
   // An ARM after the stop and before stopped abandons the capture. Its new capture is read out
   // whole, so a decision of the abandoned capture stored in the ring shows as a wrong entry.
   task arm_in_drain(longint arm_done, string what);
-    bit     [31:0] data;
-    longint        first;
-    longint        stop_slot;
-    int            stops;
-    int            entries;
+    longint first;
+    longint stop_slot;
+    int     stops;
+    int     entries;
     stops = env.spy_stopped_cycles.size();
     command_done(SpyArm, arm_done, what);
     first = (arm_done - env.base) / 4 + 1;
@@ -407,7 +406,7 @@ class nb_spy_tests extends nb_tests;
     // a rearm starts at index 0, so a second wrap leaves the oldest at its own count
     command_at(RegSpyCtrl, SpyArm, now_slot() + 6, 1);
     env.read_check(RegSpyFirst, 0, 32'h1FF, "SPY_FIRST after the second ARM");
-    env.read_check(RegSpyStatus, 32'h1, 32'h03FF_000F, "SPY_STATUS after the second ARM");
+    env.read_check(RegSpyStatus, 32'h1, 32'hF, "SPY_STATUS after the second ARM");
     ring_stop(540, "second capture");
     total = env.spy_total;
     env.check(total > SpyDepth && (first_total + total) % SpyDepth != total % SpyDepth, $sformatf(
