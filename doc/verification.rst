@@ -113,7 +113,7 @@ Bench                  What it checks
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
-                       commit, reset and register tests listed below
+                       commit, reset, register and spy status tests listed below
 ``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
                        a restart in mid-copy, accesses that meet an epoch change, the
                        unmapped feature registers
@@ -184,11 +184,21 @@ the number of entries held. Every readout beat is compared with the entry
 that the range selects, and every replayed decision is evaluated from the
 captured entry. A playback ends at its last entry, at a ``SPY_CTRL.STOP``
 or when ``CTRL.ENABLE`` is cleared, and the entries not yet read are
-dropped. The spy model does not predict the cycle in which
-``SPY_STATUS.stopped`` is set, or the cycle in which a readout or playback
-leaves ``SPY_STATUS``, so the tests poll for them and issue no command
-that depends on them in the cycles around them. The spy unit testbench
-checks those cycles. ``LINK_ERROR`` is predicted in
+dropped. The spy model also predicts the status cycles. It sets
+``stopped`` at ``r + L``, or in the second cycle after the ``STOP`` when
+that is later, and abandons the stop on an ``ARM`` before that cycle. It
+clears ``reading`` in the cycle after the last beat that the bench sees
+transferred, and ``playing`` in the cycle after the read of the last entry
+or after a ``STOP``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
+later. The refusal rules use these bits as they stand in the access cycle.
+Every ``SPY_STATUS`` read that completes is compared with the model's
+``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
+``capturing`` bit is compared too, except in the setup cycles of the
+command or errored read that changes it and of the next cycle, where the
+specification gives no cycle, and ``playing`` is not compared in the two
+cycles after ``CTRL.ENABLE`` is cleared in a playback. The spy tests below
+enable only the spy causes and check ``irq_o`` against the model in every
+cycle. ``LINK_ERROR`` is predicted in
 the cycle in which the alignment model sets the status bit, after an
 ``INT_CAUSE`` clear of the same cycle.
 
@@ -437,6 +447,65 @@ Test                                  What it checks                            
                                       with lock and lead on the links in traffic
 ``top_twr:beat3_phase``               the same in the tower build, with ``LINK_EN`` at 0          0.5
 ====================================  ==========================================================  =====
+
+Spy status tests
+----------------
+
+The tests below check the cycles in which the spy status bits and causes
+change, in a run with ``OUT_DELAY`` at 5. Each test computes the expected
+cycle from the rules of the interface specification, reads ``SPY_STATUS``
+with its setup phase in the cycle before or the cycle of the change,
+and records the cycle in which ``irq_o`` rises with only the cause under
+test enabled. Every decision is compared with the models at its cycle and
+every readout beat with the spy model. The last column is the time in
+seconds of one run under ``make test`` at 128 trees, two tests at a time,
+with the bench already built.
+
+===============================  ==========================================================  =====
+Test                             What it checks                                              s
+===============================  ==========================================================  =====
+``top:spy_stop_timing``          ``stopped`` at ``r + L`` after a ``STOP`` in slot phases    12
+                                 0, 1 and 2 and after an errored event with
+                                 ``STOP_ON_ERROR``, and two cycles after a ``STOP`` in a
+                                 quiet window one cycle before ``r + L``. A ``STOP`` three
+                                 cycles before ``r + L`` leaves it at ``r + L``, a second
+                                 ``STOP`` in the drain changes nothing, and an empty
+                                 capture stops two cycles after its ``STOP``.
+                                 ``SPY_STOPPED`` rises one cycle after ``stopped``.
+                                 ``READ`` is refused in the cycle before ``stopped`` and
+                                 ``READ`` and ``PLAY`` are accepted in its cycle, with the
+                                 newest entry read out or replayed
+``top_twr:spy_stop_timing``      the same in the tower build                                 10
+``top:spy_arm_drain``            an ``ARM`` in the last drain cycle, two cycles after the    11
+                                 ``STOP`` and in the drain of a stop on error raises no
+                                 ``SPY_STOPPED``. ``SPY_FIRST`` reads 0, and the new
+                                 capture is read out whole, so a decision of the
+                                 abandoned capture written into the ring fails. An ``ARM``
+                                 in the cycle ``stopped`` is set raises ``SPY_STOPPED``
+                                 and starts a new capture
+``top_twr:spy_arm_drain``        the same in the tower build                                 9
+``top:spy_ring_restart``         ``SPY_FIRST`` after a capture of about 700 events, 0 after  20
+                                 a rearm, the count modulo 512 after a second wrapped
+                                 capture, 0 after an ``ARM`` in a wrapped capture, with
+                                 readouts across the wrap
+``top_twr:spy_ring_restart``     the same in the tower build                                 18
+``top:spy_status_end``           ``reading`` set after the ``READ`` and clear in the cycle   7
+                                 after the last beat, which the bench holds back and lets
+                                 go in a chosen cycle. ``playing`` set after the ``PLAY``
+                                 and clear in the cycle after the read of the last entry,
+                                 after a ``STOP`` in phase 2, and once after a ``STOP`` in
+                                 the read of the last entry. ``SPY_DONE`` rises one cycle
+                                 after each
+``top_twr:spy_status_end``       the same in the tower build                                 7
+``top:spy_play_resync``          a playback of 60 entries across a pin resync restart and    10
+                                 one across a ``CTRL.RESYNC`` restart, each followed by
+                                 the quiet window of the new numbering. Every entry is
+                                 replayed in the slot that the test computes, with the
+                                 crossing of that slot (0 in the restart slot) and its
+                                 captured decision, no decision falls in the window, and
+                                 ``SPY_DONE`` rises two cycles after the last entry's read
+``top_twr:spy_play_resync``      the same in the tower build                                 7
+===============================  ==========================================================  =====
 
 Planted test bugs
 -----------------
