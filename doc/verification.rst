@@ -464,8 +464,8 @@ with the bench already built.
 ===============================  ==========================================================  =====
 Test                             What it checks                                              s
 ===============================  ==========================================================  =====
-``top:spy_stop_timing``          ``stopped`` at ``r + L`` after a ``STOP`` in slot phases    12
-                                 0, 1 and 2 and after an errored event with
+``top:spy_stop_timing``          ``stopped`` at ``r + L`` after a ``STOP`` in each slot      12
+                                 phase and after an errored event with
                                  ``STOP_ON_ERROR``, and two cycles after a ``STOP`` in a
                                  quiet window one cycle before ``r + L``. A ``STOP`` three
                                  cycles before ``r + L`` leaves it at ``r + L``, a second

@@ -258,6 +258,14 @@ class nb_spy_tests extends nb_tests;
     irq_rise_check(due + 1, 0, "SPY_STOPPED with a READ in its cycle");
     ring_check(20, s + 1, s + 20, "STOP in phase 1");
 
+    // a STOP in phase 3 does not capture the read of the next cycle
+    s = clear_slot(now_slot() + 8, 50);
+    capture(s, s + 20, 3, SpyArm);
+    due = slot_cycle(s + 20) + LatencySpec;
+    status_at(due - 1, 4'h0, "last cycle before stopped, STOP in phase 3");
+    irq_rise_check(due + 1, 0, "SPY_STOPPED after a STOP in phase 3");
+    ring_check(20, s + 1, s + 20, "STOP in phase 3");
+
     // a second STOP in the drain does nothing, although its own two cycles end later
     s = clear_slot(now_slot() + 8, 50);
     capture(s, s + 20, 0, SpyArm);
