@@ -128,6 +128,7 @@ module tb_spy;
   bit               acc_err;
   int               acc_rdata;
   int               acc_cycle = -1;
+  int               acc_setup_cycle = -1;
   rng_t             bus_noise = new(32'h5EED_0002);
 
   // readout sink
@@ -425,8 +426,9 @@ module tb_spy;
       acc_exp_err   = mdl.answer(acc_write, acc_addr, acc_data, running, cur, rdata);
       acc_exp_rdata = rdata;
       if (!(acc_hold && acc_exp_err)) begin
-        acc_setup   = 1'b0;
-        acc_pending = 1'b1;
+        acc_setup       = 1'b0;
+        acc_pending     = 1'b1;
+        acc_setup_cycle = cur;
       end
     end
     if (commit_done) begin

@@ -675,24 +675,34 @@ function automatic int stop_due(int stop_access);
   return due;
 endfunction
 
-task automatic wait_until(int cycle);
+// the next access has its setup phase in the given cycle
+task automatic wait_setup_at(int cycle);
   while (cur + 1 < cycle) step();
 endtask
 
-// SPY_STATUS in the last cycle of the drain and in the cycle in which stopped is set
+// the next access has its access cycle in the given cycle
+task automatic wait_access_at(int cycle);
+  while (cur + 2 < cycle) step();
+endtask
+
+// SPY_STATUS read in the last cycle of the drain and after stopped is set
 task automatic expect_stopped_at(int due, string what);
-  wait_until(due - 1);
+  wait_setup_at(due - 1);
   check_eq({what, ": draining"}, mdl.state, ModelDrain);
   access (1'b0, AddrStatus);
-  check_eq({what, ": read before the stop completes"}, acc_cycle, due - 1);
+  check_eq({what, ": read in the last drain cycle"}, acc_setup_cycle, due - 1);
   check_eq({what, ": capturing and stopped before"}, acc_rdata[1:0], 0);
   access (1'b0, AddrStatus);
   check_eq({what, ": stopped set"}, acc_rdata[1:0], 2);
   check_eq({what, ": stopped pulse"}, stopped_cycle, due);
 endtask
 
-task automatic wait_read_cycle_next();
+task automatic wait_setup_in_read_cycle();
   while ((cur + 1 - slot_base) % SlotCycles != 0) step();
+endtask
+
+task automatic wait_access_in_read_cycle();
+  while ((cur + 2 - slot_base) % SlotCycles != 0) step();
 endtask
 
 task automatic test_stop_timing();
@@ -701,46 +711,49 @@ task automatic test_stop_timing();
   start_run();
   error_percent = 0;
 
-  // a stop in a read cycle, whose event is the last one captured
+  // a stop in a read cycle, whose event is the last one captured, and a second stop in the drain
   access (1'b1, AddrCtrl, CtrlArm);
   run_events(12);
-  wait_read_cycle_next();
+  wait_access_in_read_cycle();
   access (1'b1, AddrCtrl, CtrlStop);
   check_eq("stop in a read cycle captures", mdl.capture_cycle, acc_cycle);
   due = acc_cycle + Latency;
   check_eq("rule for a stop in a read cycle", stop_due(acc_cycle), due);
+  access (1'b1, AddrCtrl, CtrlStop);
+  check_eq("second stop accepted", acc_err, 0);
+  check_eq("second stop in the drain", mdl.state, ModelDrain);
   expect_stopped_at(due, "stop in a read cycle");
   check_ring(13, 0);
 
-  // a stop in slot phase 2, with READ refused in the last drain cycle and accepted when stopped
+  // a stop in slot phase 2, with READ refused from the last drain cycle and accepted later
   access (1'b1, AddrStart, 14);
   access (1'b1, AddrLen, 1);
   access (1'b1, AddrCtrl, CtrlArm);
   run_events(14);
-  wait_read_cycle_next();
-  step();
-  last_read = cur;
-  step();
+  wait_access_in_read_cycle();
+  last_read = cur + 2;
+  run(2);
   access (1'b1, AddrCtrl, CtrlStop);
   check_eq("stop in phase 2", (acc_cycle - slot_base) % SlotCycles, 2);
   due = last_read + Latency;
   check_eq("rule for a stop in phase 2", stop_due(acc_cycle), due);
-  wait_until(due - 1);
+  wait_setup_at(due - 1);
   expect_refused(AddrCtrl, CtrlRead);
-  check_eq("read refused in the last drain cycle", acc_cycle, due - 1);
+  check_eq("read refused from the last drain cycle", acc_setup_cycle, due - 1);
+  check_eq("refused read completes as stopped is set", acc_cycle, due);
   access (1'b1, AddrCtrl, CtrlRead);
-  check_eq("read accepted as stopped is set", acc_err, 0);
+  check_eq("read accepted after stopped is set", acc_err, 0);
   check_eq("stopped pulse after a phase 2 stop", stopped_cycle, due);
   wait_readout();
 
-  // nothing in flight: two cycles after the stop, and a second stop in the drain changes nothing
+  // nothing in flight: two cycles after the stop
   access (1'b1, AddrCtrl, CtrlArm);
   live_traffic = 1'b0;
   run(Latency + 8);
   access (1'b1, AddrCtrl, CtrlStop);
   due = acc_cycle + 2;
   access (1'b1, AddrCtrl, CtrlStop);
-  check_eq("second stop accepted", acc_err, 0);
+  check_eq("stop as stopped is set accepted", acc_err, 0);
   access (1'b0, AddrStatus);
   check_eq("stopped set two cycles after the stop", acc_rdata[1:0], 2);
   check_eq("stopped pulse with nothing in flight", stopped_cycle, due);
@@ -751,7 +764,7 @@ task automatic test_stop_timing();
   run_events(5);
   live_traffic = 1'b0;
   last_read = mdl.capture_cycle;
-  wait_until(last_read + Latency - 1);
+  wait_access_at(last_read + Latency - 1);
   access (1'b1, AddrCtrl, CtrlStop);
   due = acc_cycle + 2;
   check_eq("rule for a late stop", stop_due(acc_cycle), last_read + Latency + 1);
@@ -759,7 +772,7 @@ task automatic test_stop_timing();
   check_ring(5, 0);
   read_range(0, 5, 100);
 
-  // a stop on error, with PLAY refused in the last drain cycle and accepted when stopped
+  // a stop on error, with PLAY refused from the last drain cycle and accepted later
   live_traffic = 1'b1;
   access (1'b1, AddrStart, 9);
   access (1'b1, AddrLen, 1);
@@ -768,31 +781,51 @@ task automatic test_stop_timing();
   while (mdl.state == ModelRun) step();
   error_percent = 50;
   due = mdl.capture_cycle + Latency;
-  wait_until(due - 1);
+  wait_setup_at(due - 1);
   expect_refused(AddrCtrl, CtrlPlay | CtrlStopOnError);
+  check_eq("play refused from the last drain cycle", acc_setup_cycle, due - 1);
   access (1'b1, AddrCtrl, CtrlPlay | CtrlStopOnError);
-  check_eq("play accepted as stopped is set", acc_err, 0);
+  check_eq("play accepted after stopped is set", acc_err, 0);
   check_eq("stopped pulse after an errored event", stopped_cycle, due);
   wait_playback();
   check_eq("entries replayed", pb_entries, 1);
-  check_eq("stopped pulses", stops_seen, 5);
-  check_eq("done pulses", dones_seen, 3);
+
+  // READ and PLAY whose setup phase is the cycle in which stopped is set
+  for (int k = 0; k < 2; k++) begin
+    error_percent = 0;
+    access (1'b1, AddrStart, 0);
+    access (1'b1, AddrLen, 2);
+    access (1'b1, AddrCtrl, CtrlArm);
+    run_events(6);
+    wait_access_in_read_cycle();
+    access (1'b1, AddrCtrl, CtrlStop);
+    due = acc_cycle + Latency;
+    wait_setup_at(due);
+    access (1'b1, AddrCtrl, (k == 0) ? CtrlRead : CtrlPlay);
+    check_eq("command judged as stopped is set", acc_setup_cycle, stopped_cycle);
+    check_eq("command accepted as stopped is set", acc_err, 0);
+    if (k == 0) wait_readout();
+    else wait_playback();
+  end
+  check_eq("entries replayed at the end", pb_entries, 2);
+  check_eq("stopped pulses", stops_seen, 7);
+  check_eq("done pulses", dones_seen, 5);
 endtask
 
-// an ARM between a capture stop and stopped abandons the stop
+// an ARM that completes between a capture stop and stopped abandons the stop
 task automatic test_arm_in_drain();
   int due;
   int pulses;
   start_run();
   error_percent = 10;
 
-  // ARM in the last drain cycle: no stopped pulse, no decision of the old capture is stored
+  // ARM completing in the last drain cycle: no stopped pulse, no decision of the old capture stored
   access (1'b1, AddrCtrl, CtrlArm);
   run_events(40);
-  wait_read_cycle_next();
+  wait_access_in_read_cycle();
   access (1'b1, AddrCtrl, CtrlStop);
   due = acc_cycle + Latency;
-  wait_until(due - 1);
+  wait_access_at(due - 1);
   access (1'b1, AddrCtrl, CtrlArm);
   check_eq("arm in the drain accepted", acc_err, 0);
   check_eq("arm in the last drain cycle", acc_cycle, due - 1);
@@ -809,7 +842,7 @@ task automatic test_arm_in_drain();
   read_range(0, mdl.count, 100);
   check_eq("stopped pulse of the new capture", stops_seen, 1);
 
-  // ARM in the cycle after the stop, with a stop on error
+  // ARM right after a stop on error
   error_percent = 0;
   access (1'b1, AddrCtrl, CtrlArm | CtrlStopOnError);
   error_at = live_events + 20;
@@ -823,16 +856,17 @@ task automatic test_arm_in_drain();
   check_ring(30, 0);
   read_range(0, 30, 80);
 
-  // ARM in the cycle in which stopped is set: the stop completes first
+  // ARM completing in the cycle in which stopped is set: the stop completes first
   access (1'b1, AddrCtrl, CtrlArm);
   run_events(10);
-  wait_read_cycle_next();
+  wait_access_in_read_cycle();
   access (1'b1, AddrCtrl, CtrlStop);
   due = acc_cycle + Latency;
   pulses = stops_seen;
-  wait_until(due);
+  wait_access_at(due);
   access (1'b1, AddrCtrl, CtrlArm);
   check_eq("arm as stopped is set accepted", acc_err, 0);
+  check_eq("arm in the cycle stopped is set", acc_cycle, due);
   check_eq("stopped pulse with the arm", stopped_cycle, due);
   check_eq("stopped pulses with the arm", stops_seen, pulses + 1);
   run_events(7);
@@ -922,7 +956,7 @@ task automatic test_status_end();
     access (1'b0, AddrStatus);
     check_eq("playing in the cycle after the play", acc_rdata[3], 1);
     while (pb_entries < 2) step();
-    wait_read_cycle_next();
+    wait_setup_in_read_cycle();
     if (k == 0) begin
       expect_refused(AddrCtrl, CtrlArm);
       check_eq("last entry in the refused cycle", pb_entries, 3);
