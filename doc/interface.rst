@@ -825,9 +825,9 @@ Playback
 
 ``SPY_CTRL.PLAY`` while stopped and running replays ``SPY_LEN`` entries,
 starting ``SPY_START`` entries after the oldest, one per slot. The first
-entry is read in the second slot after the write, and slots inside the
-quiet window are skipped. While playback runs, live records are read and
-discarded as usual but produce no event. A replayed event carries the
+entry is read in the second slot after the access cycle of the write, and
+slots inside the quiet window are skipped. While playback runs, live
+records are read and discarded as usual but produce no event. A replayed event carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
 and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
@@ -888,6 +888,9 @@ is stopped (``CTRL.ENABLE`` or ``STATUS.running`` is 0), ``ARM`` while a
 readout or playback runs, and ``READ`` or
 ``PLAY`` with a range refused as above are refused with ``pslverr``. A
 refused ``SPY_CTRL`` write changes nothing, ``STOP_ON_ERROR`` included.
+As for every register from 0x800 up, these conditions are those of the
+cycle of the setup phase, and an accepted command acts in its access
+cycle, from which the cycles given for the spy are counted.
 A ``STOP`` alone is never refused. It ends a capture or a playback and
 does nothing otherwise, so a readout always runs to its last beat.
 
@@ -899,79 +902,80 @@ so a write of 0x401 sets 1. ``SPY_START`` takes bits 8:0 of every write.
 Requests that meet
 ------------------
 
-==================================================  ======================================
-Case                                                 Outcome
-==================================================  ======================================
-APB write to ``MODEL_DATA`` while commit pending     refused with ``pslverr``
-``CTRL.COMMIT`` in the cycle before a window opens   the commit can start in that window
-Window closes with the commit pending                abort, retry in the next window
-Resync restart while a copy runs                     abort, retry in the next window; events
-                                                     use the active bank, unerrored
-Window ends right after the last row is written      the commit completes, no abort
-``CTRL.ENABLE`` cleared while a copy runs            abort, the commit stays pending
-Commit requested while the last row is written       the request changes nothing
-Playback started while a copy runs                   the copy goes on; replayed events read
-                                                     after it completes use the new bank
-Traffic in the window while the copy runs            evaluated by the active bank, unerrored
-Resync while a record is in progress                 the record is flagged, its event errored
-``ENABLE`` and ``RESYNC`` in one write, disabled     enabled in the completion cycle ``t``,
-                                                     which is the run-start resync
-Pin resync as that write completes                   one run start, in that cycle
-Pin resync as ``ENABLE`` alone is written            ignored, the block is enabled from the
-                                                     next cycle
-Timing register write while enabled                  refused with ``pslverr``
-Prescale write while events are in flight            order free within 32 cycles
-Cause set and cleared in one cycle                   stays set
-Commit pending when playback starts                  the copy waits for the playback to end
-Window end in the cycle of a decision                the decision counts in its read window
-``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments   ``SPY_STATUS.committed`` is cleared,
-                                                     because every event of the new capture
-                                                     is read after the commit
-Event read in the cycle ``EPOCH`` increments         evaluated by the old bank, with the old
-                                                     epoch and model valid bit, whatever
-                                                     access completes in that cycle
-``CTRL.COMMIT`` in the cycle ``EPOCH`` increments    a new commit is pending from the next
-                                                     cycle
-``MODEL_DATA`` write as ``EPOCH`` increments         accepted, and it changes the shadow
-                                                     only
-``MODEL_DATA`` read ending as ``EPOCH`` increments   refused, because its first access
-                                                     cycle wrote the last row
-``SPY_CTRL`` command completing in a read cycle      acts from the next read, so an ``ARM``
-                                                     does not capture the event read in its
-                                                     cycle, a ``STOP`` does, and that event
-                                                     is live after a ``PLAY``
-``SPY_CTRL`` command completing in slot phase 3      acts from the read of the next cycle, so
-                                                     an ``ARM`` captures that event, a
-                                                     ``STOP`` does not, and a ``PLAY`` drops
-                                                     it and replays its first entry in the
-                                                     slot after
-``CTRL.ENABLE`` cleared in a read cycle              the event of that read gets its decision
-                                                     and counts in ``EVENT_COUNT``, and no
-                                                     later slot is read
-``SPY_CTRL.STOP`` during a playback                  the playback ends from the next read,
-                                                     later entries are dropped and
-                                                     ``SPY_DONE`` is raised
-``SPY_CTRL.STOP`` as the last entry is handed over   that entry is replayed and ``SPY_DONE``
-                                                     is raised once
-``CTRL.ENABLE`` cleared during a playback            the playback ends, later entries are
-                                                     dropped and ``SPY_DONE`` is raised
-Commit pending when a playback ends early            the copy starts by the usual window
-                                                     rules, as after a complete playback
-``SPY_CTRL`` write with two or more commands         refused, ``STOP_ON_ERROR`` unchanged
-``ARM`` between a capture stop and ``stopped``       the stopped capture is abandoned, no
-                                                     ``SPY_STOPPED``, its decisions in flight
-                                                     are not stored, and capture restarts at
-                                                     ring index 0
-``ARM`` in the cycle ``stopped`` is set              ``SPY_STOPPED`` is raised, and capture
-                                                     restarts at ring index 0
-``STOP`` between a capture stop and ``stopped``      does nothing
-``READ`` or ``PLAY`` whose setup phase is the       accepted, with the newest decision in
-cycle ``stopped`` is set                             the ring
-Resync restart during a playback                     the playback goes on, one entry per
-                                                     slot, with crossings from 0 after the
-                                                     restart and the new window skipped
-``READ`` or ``PLAY`` whose access cycle is the       refused, because its setup phase found
-first with ``SPY_STATUS.stopped``                    the capture still stopping
-``PLAY`` right after the write that clears           refused, although ``STATUS.running``
-``CTRL.ENABLE``                                      still reads 1 in its setup phase
-==================================================  ======================================
+==========================================================  ========================================
+Case                                                        Outcome
+==========================================================  ========================================
+APB write to ``MODEL_DATA`` while commit pending            refused with ``pslverr``
+``CTRL.COMMIT`` in the cycle before a window opens          the commit can start in that window
+Window closes with the commit pending                       abort, retry in the next window
+Resync restart while a copy runs                            abort, retry in the next window; events
+                                                            use the active bank, unerrored
+Window ends right after the last row is written             the commit completes, no abort
+``CTRL.ENABLE`` cleared while a copy runs                   abort, the commit stays pending
+Commit requested while the last row is written              the request changes nothing
+Playback started while a copy runs                          the copy goes on; replayed events read
+                                                            after it completes use the new bank
+Traffic in the window while the copy runs                   evaluated by the active bank, unerrored
+Resync while a record is in progress                        the record is flagged, its event errored
+``ENABLE`` and ``RESYNC`` in one write, disabled            enabled in the completion cycle ``t``,
+                                                            which is the run-start resync
+Pin resync as that write completes                          one run start, in that cycle
+Pin resync as ``ENABLE`` alone is written                   ignored, the block is enabled from the
+                                                            next cycle
+Timing register write while enabled                         refused with ``pslverr``
+Prescale write while events are in flight                   order free within 32 cycles
+Cause set and cleared in one cycle                          stays set
+Commit pending when playback starts                         the copy waits for the playback to end
+Window end in the cycle of a decision                       the decision counts in its read window
+``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments          ``SPY_STATUS.committed`` is cleared,
+                                                            because every event of the new capture
+                                                            is read after the commit
+Event read in the cycle ``EPOCH`` increments                evaluated by the old bank, with the old
+                                                            epoch and model valid bit, whatever
+                                                            access completes in that cycle
+``CTRL.COMMIT`` in the cycle ``EPOCH`` increments           a new commit is pending from the next
+                                                            cycle
+``MODEL_DATA`` write as ``EPOCH`` increments                accepted, and it changes the shadow
+                                                            only
+``MODEL_DATA`` read ending as ``EPOCH`` increments          refused, because its first access
+                                                            cycle wrote the last row
+``SPY_CTRL`` command completing in a read cycle             acts from the next read, so an ``ARM``
+                                                            does not capture the event read in its
+                                                            cycle, a ``STOP`` does, and that event
+                                                            is live after a ``PLAY``
+``SPY_CTRL`` command completing in slot phase 3             acts from the read of the next cycle, so
+                                                            an ``ARM`` captures that event, a
+                                                            ``STOP`` does not, and a ``PLAY`` drops
+                                                            it and replays its first entry in the
+                                                            slot after
+``CTRL.ENABLE`` cleared in a read cycle                     the event of that read gets its decision
+                                                            and counts in ``EVENT_COUNT``, and no
+                                                            later slot is read
+``SPY_CTRL.STOP`` during a playback                         the playback ends from the next read,
+                                                            later entries are dropped and
+                                                            ``SPY_DONE`` is raised
+``SPY_CTRL.STOP`` as the last entry is handed over          that entry is replayed and ``SPY_DONE``
+                                                            is raised once
+``CTRL.ENABLE`` cleared during a playback                   the playback ends, later entries are
+                                                            dropped and ``SPY_DONE`` is raised
+Commit pending when a playback ends early                   the copy starts by the usual window
+                                                            rules, as after a complete playback
+``SPY_CTRL`` write with two or more commands                refused, ``STOP_ON_ERROR`` unchanged
+``ARM`` completing between a capture stop and ``stopped``   the stopped capture is abandoned, no
+                                                            ``SPY_STOPPED``, its decisions in flight
+                                                            are not stored, and capture restarts at
+                                                            ring index 0
+``ARM`` completing in the cycle ``stopped`` is set          ``SPY_STOPPED`` is raised, and capture
+                                                            restarts at ring index 0
+``STOP`` completing between a capture stop and ``stopped``  does nothing
+``READ`` or ``PLAY`` as ``stopped`` is set                  accepted, with the newest decision in
+                                                            the ring, when its setup phase is that
+                                                            cycle, and refused when only its access
+                                                            cycle is, because its setup phase found
+                                                            the capture still stopping
+Resync restart during a playback                            the playback goes on, one entry per
+                                                            slot, with crossings from 0 after the
+                                                            restart and the new window skipped
+``PLAY`` right after the write that clears ``CTRL.ENABLE``  refused, although ``STATUS.running``
+                                                            still reads 1 in its setup phase
+==========================================================  ========================================
