@@ -23,14 +23,50 @@ all: lint elab test
 
 # the test command of the README
 CI_TARGETS := lint elab test formal mutants coverage
+# free space under the build folder that a stage needs to start, in MB
+CI_MIN_FREE_MB ?= 3072
+# seconds between two samples of the build folder size
+CI_DISK_SAMPLE ?= 10
 
-# one target at a time, each timed
+# lint first, then two chains that share the job slots: test, coverage and the planted bugs, which
+# reuse the compiler cache of test, and beside them the proofs and then the elaboration. The
+# elaboration comes last and takes one build at a time, because each yosys run holds about 4 GB.
 ci:
-	@for target in $(CI_TARGETS); do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$target || exit 1; \
-	  echo "ci: make $$target took $$(( $$(date +%s) - start )) s"; \
-	done
+	@mkdir -p $(BUILD_DIR)
+	@rm -f $(BUILD_DIR)/disk_peak
+	@( while :; do \
+	    size=$$(du -sm $(BUILD_DIR) 2>/dev/null | cut -f1); \
+	    peak=$$(cat $(BUILD_DIR)/disk_peak 2>/dev/null || echo 0); \
+	    [ "$${size:-0}" -gt "$$peak" ] && echo "$$size" >$(BUILD_DIR)/disk_peak; \
+	    sleep $(CI_DISK_SAMPLE); \
+	  done ) & \
+	sampler=$$!; \
+	start=$$(date +%s); \
+	status=0; \
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=recurse ci-stages || status=$$?; \
+	kill $$sampler; \
+	echo "ci: stages took $$(( $$(date +%s) - start )) s in all"; \
+	echo "ci: build folder peak $$(cat $(BUILD_DIR)/disk_peak) MB (sampled every" \
+	  "$(CI_DISK_SAMPLE) s), final $$(du -sm $(BUILD_DIR) | cut -f1) MB"; \
+	exit $$status
+
+.PHONY: ci-stages $(addprefix ci-,$(CI_TARGETS))
+ci-stages: $(addprefix ci-,$(CI_TARGETS))
+ci-test ci-formal: ci-lint
+ci-coverage: ci-test
+ci-mutants: ci-coverage
+ci-elab: ci-formal
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	+@free=$$(df -Pm $(BUILD_DIR) | awk 'NR == 2 {print $$4}'); \
+	if [ -z "$$free" ] || [ "$$free" -lt $(CI_MIN_FREE_MB) ]; then \
+	  echo "ci: $${free:-unknown} MB free under $(BUILD_DIR), make $* needs at least" \
+	    "$(CI_MIN_FREE_MB) MB"; \
+	  exit 1; \
+	fi; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* $(if $(filter elab,$*),ELAB_JOBS=1) || exit 1; \
+	echo "ci: make $* took $$(( $$(date +%s) - start )) s"
 
 help:
 	@echo "make lint   verilator -Wall and slang on each build"
@@ -50,9 +86,10 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_FLAGS) -f $(ROOT)/rtl/nb_$*.f --top-module $(TOP_$*)
 	$(SLANG) -q -I$(ROOT)/rtl -f $(ROOT)/rtl/nb_$*.f --top $(TOP_$*)
 
-# elaboration checks, both builds at once
+# elaboration checks, both builds at once unless ELAB_JOBS says otherwise
+ELAB_JOBS ?= 2
 elab:
-	$(MAKE) -j 2 --output-sync=target --no-print-directory $(addprefix elab-,$(BUILDS))
+	$(MAKE) -j $(ELAB_JOBS) --output-sync=target --no-print-directory $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -62,26 +99,26 @@ elab-%:
 include $(ROOT)/dv/tests.mk
 
 test:
-	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TESTS)
+	+$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TESTS)
 
 test-unit:
-	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(UNIT_TESTS)
+	+$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(UNIT_TESTS)
 
 test-top:
-	$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TOP_TESTS)
+	+$(ROOT)/dv/run_tests.sh $(BUILD_DIR)/test $(TOP_TESTS)
 
 # proofs at small sizes
 formal:
-	$(ROOT)/formal/run.sh $(BUILD_DIR)/formal
+	+$(ROOT)/formal/run.sh $(BUILD_DIR)/formal
 
 # line and branch coverage of the rtl over every test, from the data of make test where that
 # run passed on the same sources
 coverage:
-	$(ROOT)/dv/coverage.sh --reuse $(BUILD_DIR)/test $(BUILD_DIR)/coverage
+	+$(ROOT)/dv/coverage.sh --reuse $(BUILD_DIR)/test $(BUILD_DIR)/coverage
 
 # planted test bugs
 mutants:
-	$(ROOT)/dv/mutants/run_mutants.sh $(BUILD_DIR)/mutants
+	+$(ROOT)/dv/mutants/run_mutants.sh $(BUILD_DIR)/mutants
 
 # implementation, outside ci
 synth:

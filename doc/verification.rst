@@ -441,7 +441,8 @@ RTL lines, each applied to a copy of the repository and never to the
 product, with the tests of its unit bench run against it. The table holds
 the old and new text of each line and the bench whose tests must catch
 the fault. ``make mutants`` runs every row (``MUTANT_JOBS`` rows at a
-time, all cores by default) and fails on a survivor that is not waived in
+time, all cores by default, or as many as the job server of a calling
+``make -j`` allows) and fails on a survivor that is not waived in
 ``dv/mutants/waived.tsv`` or proved equivalent, on a row that does not
 build, on a row whose line is gone and on a wall-clock time-out. A test
 failure counts as a kill, and so does the cycle watchdog of a bench. A
@@ -451,6 +452,14 @@ first kill, so the test named as the killer is the first failing one in
 sorted order, the same as in a run of every test. A time-out is not a
 kill and does not stop the row. A survivor runs every test, and the
 equivalence proof of a listed survivor runs beside the other rows.
+
+Once the tests of a row have ended, its binaries and coverage data are
+deleted, and its copy of the sources and its logs stay. The run does not
+start with less than ``MUTANT_MIN_FREE_MB`` (3,072 MB) free under its
+output folder, and a row does not start with less than
+``MUTANT_MIN_FREE_ROW_MB`` (2,048 MB). A row that finds too little space,
+and every row after it, is reported as an error without being copied,
+and so is a row whose copy fails.
 
 Lines are drawn by ``dv/mutants/draw.py`` with shuf from a fixed random
 source, in turn from each unit, from control or datapath logic,
@@ -576,14 +585,20 @@ Test runner
 
 ``dv/run_tests.sh`` takes a list of tests, each written as
 ``bench:test[:plusargs]``, and runs ``JOBS`` jobs at a time (all cores by
-default). Each bench is built once by Verilator with assertions on and
+default), or takes its job slots from the job server of a calling
+``make -j``. Each bench is built once by Verilator with assertions on and
 with line, branch and cover point coverage, with its C++ at ``-O0`` unless
 the bench folder holds a ``copt`` file. ``unit/dec`` asks for ``-O1``
 because its prescale test runs 16.8 million events, and ``-O2`` would
 compile its testbench for minutes longer while running that test only
 slightly faster. Builds and tests share one schedule, in the order of the
 list: a test starts as soon as its own bench is built, and ``make test``
-lists the top-level tests first because they run longest. A test passes
+lists the top-level tests first because they run longest. A bench with a
+``copt`` file is built before all others, because its build and its
+longest test together are the longest chain of the run. Once a bench is
+linked, its precompiled headers, object files and libraries are deleted,
+because the tests need only the binary and the headers alone take about
+200 MB. ``NB_KEEP_OBJECTS=1`` keeps them. A test passes
 when the simulation exits with status 0 and its log holds ``TEST PASSED``
 and none of ``%Error``, ``Assertion failed`` or ``TEST FAILED``. A test
 that runs past ``TEST_TIMEOUT`` seconds (1200 by default) fails.

@@ -14,10 +14,14 @@ exception is the delay proof of the register-file wrapper's simulation
 model, described below.
 
 ``make formal`` runs ``formal/run.sh``. It runs every proof,
-``FORMAL_JOBS`` at a time (all cores by default), each with a limit of
-1,200 s (``FORMAL_TIMEOUT``), and beside them the concurrent forms of
-the properties in Verilator through ``formal/sva.sh``, which builds and
-runs ``FORMAL_JOBS`` at a time as well. It prints one line per proof and
+``FORMAL_JOBS`` at a time (all cores by default), longest first, each
+with a limit of 1,200 s (``FORMAL_TIMEOUT``), and beside them the
+concurrent forms of the properties in Verilator through
+``formal/sva.sh``, which builds and runs ``FORMAL_JOBS`` at a time as
+well. Under a calling ``make -j`` both take their job slots from its job
+server instead. Once a proof's result is recorded, the copied sources
+and the models of the design are deleted from its work folder, and its
+logs, status and traces stay. It prints one line per proof and
 one for the simulation runs, and fails unless all of them pass. A proof
 that fails, times out or ends undecided counts as a failure, and so does
 a reach task that does not find its trace. The limit was set at twice
@@ -446,8 +450,8 @@ prescale of the cycle after its scores, and a clear in that cycle wins
 over its update.
 
 ``formal/sva.sh`` builds five benches with the assertions bound in, each
-with its C++ at ``-O0`` unless its ``copt`` file asks for more, and runs
-these tests:
+with its C++ at ``-O0`` whatever its ``copt`` file asks for, because
+these tests are short, and runs them:
 
 ==============  ==========================================================
 Bench           Tests

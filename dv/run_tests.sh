@@ -5,6 +5,10 @@
 # with NB_STOP_AFTER_FAIL=1 the tests start in the order given, and none starts after a test has
 # failed other than by a time-out
 # with --stamp the script only prints the stamp that a passing run of the given tests would leave
+# called from a make that has a job server, the script takes its job slots from that server and
+# JOBS is not read
+# after a bench links, its precompiled headers, objects and libraries are deleted, unless
+# NB_KEEP_OBJECTS=1
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 coverage=${NB_COVERAGE:-1}
@@ -36,6 +40,7 @@ jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-1200}
 known="$root/dv/known_failing.txt"
 stop_after_fail=${NB_STOP_AFTER_FAIL:-0}
+keep_objects=${NB_KEEP_OBJECTS:-0}
 mkdir -p "$out"
 rm -f "$out/stamp" "$out/results"
 start_stamp=$(stamp "$@")
@@ -84,6 +89,10 @@ build_bench() {
   fi
   if "${command[@]}" >"$dir/build.log" 2>&1; then
     echo "built $bench ($((SECONDS - start)) s)"
+    # the binary is all that the tests run, and the precompiled headers alone take about 200 MB
+    if [ "$keep_objects" != 1 ] && [ ! -x "$root/dv/$bench/build.sh" ]; then
+      rm -f "$dir/obj"/*.gch "$dir/obj"/*.o "$dir/obj"/*.a
+    fi
   else
     echo "BUILD FAILED $bench (see $dir/build.log)"
     tail -20 "$dir/build.log"
@@ -136,12 +145,19 @@ run_one() {
   return 0
 }
 export -f build_bench run_one
-export out root coverage timeout_s stop_after_fail objcache
+export out root coverage timeout_s stop_after_fail objcache keep_objects
 
 # one schedule for builds and tests, in the order given, so that every test starts as soon as
-# its own bench is built and no core waits for the slowest build
+# its own bench is built and no core waits for the slowest build. A bench that asks for an
+# optimized build is built first, because its compile and its tests are the longest.
 specs=("$@")
 benches=()
+for spec in "${specs[@]}"; do
+  bench=${spec%%:*}
+  [ -f "$root/dv/$bench/copt" ] || continue
+  [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
+done
+first=${#benches[@]}
 for spec in "${specs[@]}"; do
   bench=${spec%%:*}
   [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
@@ -154,6 +170,7 @@ mkdir -p "$state"
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
   printf 'all:'
+  for ((b = 0; b < first; b++)); do printf ' build%d' "$b"; done
   printf ' run%d' "${!specs[@]}"
   echo
   for b in "${!benches[@]}"; do
@@ -164,7 +181,12 @@ mkdir -p "$state"
     done
   done
 } >"$state/schedule.mk"
-MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+jobserver=$(grep -o -E -e '-j[0-9]+ --jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
+if [ -n "$jobserver" ]; then
+  MAKEFLAGS="$jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
+else
+  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+fi
 
 for b in "${!benches[@]}"; do
   cat "$state/build$b" 2>/dev/null || echo "BUILD FAILED ${benches[b]} (no result)"

@@ -10,30 +10,30 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# sby file, task, engine and depth, the longest first
+# sby file, task, engine and depth, the longest first as measured in make formal
 proofs=(
-  "nb_core reach_obj abc-bmc3 reach,depth=90"
-  "nb_core reach_twr abc-bmc3 reach,depth=90"
-  "nb_core latency_obj abc-pdr unbounded"
-  "nb_core order_obj abc-pdr unbounded"
-  "nb_core epoch_obj abc-pdr unbounded"
-  "nb_core latency_twr abc-pdr unbounded"
-  "nb_core order_twr abc-pdr unbounded"
-  "nb_core epoch_twr abc-pdr unbounded"
-  "nb_ttc slots smtbmc-bitwuzla k-induction,depth=8"
-  "nb_dec_delay delay smtbmc-yices k-induction,depth=4"
-  "nb_dec_delay delay_macro smtbmc-yices k-induction,depth=4"
-  "nb_tree fold_4 abc-pdr unbounded"
-  "nb_tree fold_8 abc-pdr unbounded"
   "nb_tree leaf_8 smtbmc-bitwuzla k-induction,depth=20"
-  "nb_tree select_4 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_core epoch_obj abc-pdr unbounded"
+  "nb_tree fold_8 abc-pdr unbounded"
+  "nb_core reach_obj abc-bmc3 reach,depth=90"
   "nb_tree walk_4 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_tree fold_4 abc-pdr unbounded"
+  "nb_core epoch_twr abc-pdr unbounded"
+  "nb_core reach_twr abc-bmc3 reach,depth=90"
+  "nb_tree select_4 smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath replay smtbmc-bitwuzla k-induction,depth=5"
-  "nb_datapath dec smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_obj_16 smtbmc-bitwuzla k-induction,depth=4"
-  "nb_datapath acc_twr_16 smtbmc-bitwuzla k-induction,depth=4"
+  "nb_datapath dec smtbmc-bitwuzla k-induction,depth=4"
+  "nb_core order_obj abc-pdr unbounded"
+  "nb_core latency_obj abc-pdr unbounded"
+  "nb_core order_twr abc-pdr unbounded"
+  "nb_core latency_twr abc-pdr unbounded"
+  "nb_ttc slots smtbmc-bitwuzla k-induction,depth=8"
   "nb_datapath acc_obj smtbmc-bitwuzla k-induction,depth=4"
+  "nb_datapath acc_twr_16 smtbmc-bitwuzla k-induction,depth=4"
   "nb_datapath acc_twr smtbmc-bitwuzla k-induction,depth=4"
+  "nb_dec_delay delay_macro smtbmc-yices k-induction,depth=4"
+  "nb_dec_delay delay smtbmc-yices k-induction,depth=4"
 )
 
 run_proof() {
@@ -61,6 +61,8 @@ run_proof() {
   fi
   printf '%-9s %-22s %-16s %-24s %4ss\n' "$result" "$sby:$task" "$engine" "$depth" $((end - start)) \
     >"$out/${sby}_${task}.result"
+  # the logs, status and traces stay, the copied sources and the models of the design go
+  rm -rf "$dir/src" "$dir/model"
 }
 export -f run_proof
 export root out limit
@@ -76,7 +78,27 @@ sva_start=$(date +%s)
 ) &
 sva_pid=$!
 
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_proof "$@"' _
+# one make target per proof, so that a make job server above shares its slots with the proofs
+state="$out/.schedule"
+rm -rf "$state"
+mkdir -p "$state"
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  for p in "${!proofs[@]}"; do printf ' proof%d' "$p"; done
+  echo
+  for p in "${!proofs[@]}"; do
+    # shellcheck disable=SC2086
+    printf 'proof%d:\n\t@run_proof %s\n' "$p" "$(printf '%q ' ${proofs[p]})"
+  done
+} >"$state/schedule.mk"
+jobserver=$(grep -o -E -e '-j[0-9]+ --jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
+if [ -n "$jobserver" ]; then
+  MAKEFLAGS="$jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
+else
+  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+fi
 
 pass=0
 fail=0

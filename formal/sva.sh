@@ -57,14 +57,15 @@ build_bench() {
   rm -f "$dir/obj/sim"
   local cache_flags=()
   [ "$objcache" = 1 ] && cache_flags=(-MAKEFLAGS OBJCACHE=ccache)
-  # -O0 unless the bench asks for more, because these tests are short and an optimized
+  # -O0 even where the bench asks for more, because the tests below are short and an optimized
   # testbench compiles for minutes
   local copt=${TEST_COPT:--O0}
-  [ -f "$root/dv/$bench/copt" ] && copt=$(cat "$root/dv/$bench/copt")
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       -O2 -j 2 "${cache_flags[@]}" -I"$root/rtl" -I"$root/dv/$bench" -CFLAGS "$copt -I$root/dv/model" \
       -Mdir "$dir/obj" -o sim -f "dv/$bench/bench.f" formal/nb_formal_pkg.sv formal/nb_core_flight.sv formal/nb_formal_sva.sv >"$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench (see $dir/build.log)"
+  elif [ "${NB_KEEP_OBJECTS:-0}" != 1 ]; then
+    rm -f "$dir/obj"/*.gch "$dir/obj"/*.o "$dir/obj"/*.a
   fi
   return 0
 }
@@ -110,7 +111,12 @@ mapfile -t benches < <(printf '%s\n' "${runs[@]}" | awk '{print $1}' | awk '!see
     done
   done
 } >"$state/schedule.mk"
-MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+jobserver=$(grep -o -E -e '-j[0-9]+ --jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
+if [ -n "$jobserver" ]; then
+  MAKEFLAGS="$jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
+else
+  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+fi
 
 cat "$state"/build* 2>/dev/null
 results=$(for r in "${!runs[@]}"; do

@@ -7,16 +7,42 @@ table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
 equivalent="$root/dv/mutants/equivalent.tsv"
 jobs=${MUTANT_JOBS:-$(nproc)}
+# free space needed to start the run, and to start each row, in MB
+min_free_run=${MUTANT_MIN_FREE_MB:-3072}
+min_free_row=${MUTANT_MIN_FREE_ROW_MB:-2048}
 [ -f "$table" ] || { echo "mutants: no table at $table"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+
+free_mb() {
+  df -Pm "$1" | awk 'NR == 2 {print $4}'
+}
+
+free=$(free_mb "$out")
+if [ -z "$free" ] || [ "$free" -lt "$min_free_run" ]; then
+  echo "mutants: ${free:-unknown} MB free under $out, at least $min_free_run MB needed, no row run"
+  exit 1
+fi
 
 run_row() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local copy="$out/m$id"
+  # a full disk stops every later row before its copy, so that the run ends with one clear cause
+  local free
+  free=$(free_mb "$out")
+  if [ -f "$out/disk_full" ] || [ -z "$free" ] || [ "$free" -lt "$min_free_row" ]; then
+    touch "$out/disk_full"
+    echo "ERROR $id not run, ${free:-unknown} MB free under $out (at least $min_free_row MB needed)"
+    return
+  fi
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
+  if ! cp -r "$root/rtl" "$root/dv" "$copy/" 2>"$copy/copy.log"; then
+    echo "ERROR $id copy of the repository failed (see $copy/copy.log)"
+    rm -rf "$copy/rtl" "$copy/dv"
+    return
+  fi
   rm -rf "$copy/dv/mutants"
   # the drawn line, or the nearest line with the same text if edits above it moved it
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
@@ -39,9 +65,12 @@ run_row() {
   # failing test in sorted order as in a run of every test. The copy builds in the layout of
   # make test in the default build folder, so the compiler cache serves its unchanged files.
   specs=$(printf '%s\n' $specs | LC_ALL=C sort)
+  # the tests of a row never take slots from a make job server above it
   # shellcheck disable=SC2086
-  TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=1 NB_STOP_AFTER_FAIL=1 \
+  MAKEFLAGS= MFLAGS= TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} JOBS=1 NB_STOP_AFTER_FAIL=1 \
     "$copy/dv/run_tests.sh" "$copy/build/test" $specs >"$log" 2>&1
+  # the verdict needs only the logs, so the binary and the coverage data go
+  rm -rf "$copy"/build/test/*/obj "$copy"/build/test/*/data
   if grep -q "^BUILD FAILED" "$log"; then
     echo "ERROR $id does not build"
   elif grep "^FAIL " "$log" | grep -qv "rc=124"; then
@@ -60,14 +89,40 @@ run_row() {
     echo "ERROR $id no result"
   fi
 }
-export -f run_row
-export out root equivalent
+run_row_at() {
+  local id unit file line kind test old new
+  IFS=$'\t' read -r id unit file line kind test old new < <(sed -n "$1p" "$out/rows.tsv")
+  run_row "$id" "$file" "$line" "$test" "$old" "$new"
+}
+export -f free_mb run_row run_row_at
+export out root equivalent min_free_row
 
-results=$(grep -v '^#' "$table" | tail -n +2 | \
-  while IFS=$'\t' read -r id unit file line kind test old new; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
-  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_row "$@"' _)
+# one make target per row, so that a make job server above shares its slots with the rows
+grep -v '^#' "$table" | tail -n +2 | grep . >"$out/rows.tsv"
+count=$(wc -l <"$out/rows.tsv")
+state="$out/.schedule"
+mkdir -p "$state"
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  printf 'all:'
+  for ((n = 1; n <= count; n++)); do printf ' row%d' "$n"; done
+  echo
+  for ((n = 1; n <= count; n++)); do
+    printf 'row%d:\n\t@run_row_at %d >%q\n' "$n" "$n" "$state/row$n"
+  done
+} >"$state/schedule.mk"
+jobserver=$(grep -o -E -e '-j[0-9]+ --jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
+if [ -n "$jobserver" ]; then
+  MAKEFLAGS="$jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
+else
+  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
+fi
+results=$(cat "$state"/row* 2>/dev/null)
 echo "$results" | sort -k2 -n
+if [ -f "$out/disk_full" ]; then
+  echo "mutants: too little free disk under $out, rows were left unrun"
+fi
 
 killed=$(grep -c '^KILLED' <<<"$results" || true)
 survived=0

@@ -67,8 +67,13 @@ The test command is `make ci`. It runs, in order:
 | `make mutants` | the planted test bugs against the tests of their units |
 | `make coverage` | line, branch and cover point coverage of the RTL over every test, each source point counted once, from the data of `make test` |
 
-`.ci/run` installs the Debian packages it uses and calls `make ci`, which
-runs the targets one at a time and prints the time of each. The
+`.ci/run` installs the Debian packages it uses and calls `make ci`. It
+runs `make lint` first and then two chains side by side, which share
+`JOBS` job slots: `make test`, `make coverage` and `make mutants` in that
+order, and `make formal` followed by `make elab`. It prints the time of
+each target, and at the end the peak and final size of the build folder.
+A target does not start with less than `CI_MIN_FREE_MB` (3,072 MB) free
+on the disk of the build folder. The
 tools of the image (Verilator 5.052, slang, Yosys, SymbiYosys, Verible and
 the OpenROAD flow with its ASAP7 platform) must be on the machine; the
 script fails if one is missing. `make synth`, `make pnr` and `make gate`
