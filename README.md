@@ -56,7 +56,7 @@ after the last input beat. The RTL is SystemVerilog for ASAP7.
 
 ## Use
 
-The test command is `make ci`. It runs, in order:
+The test command is `make ci`. It runs these targets:
 
 | Target | Checks |
 |---|---|
