@@ -29,8 +29,9 @@ CI_MIN_FREE_MB ?= 3072
 CI_DISK_SAMPLE ?= 10
 
 # lint first, then two chains that share the job slots: test, coverage and the planted bugs, which
-# reuse the compiler cache of test, and beside them the proofs and then the elaboration. The
-# elaboration comes last and takes one build at a time, because each yosys run holds about 4 GB.
+# reuse the compiler cache of test, and beside them the elaboration and then the proofs. The
+# elaboration takes one build at a time, because each yosys run holds about 4 GB, and it keeps
+# the proofs from taking every slot before the test benches are built.
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/disk_peak
@@ -52,10 +53,10 @@ ci:
 
 .PHONY: ci-stages $(addprefix ci-,$(CI_TARGETS))
 ci-stages: $(addprefix ci-,$(CI_TARGETS))
-ci-test ci-formal: ci-lint
+ci-test ci-elab: ci-lint
 ci-coverage: ci-test
 ci-mutants: ci-coverage
-ci-elab: ci-formal
+ci-formal: ci-elab
 
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
 	+@free=$$(df -Pm $(BUILD_DIR) | awk 'NR == 2 {print $$4}'); \

@@ -70,7 +70,7 @@ The test command is `make ci`. It runs these targets:
 `.ci/run` installs the Debian packages it uses and calls `make ci`. It
 runs `make lint` first and then two chains side by side, which share
 `JOBS` job slots: `make test`, `make coverage` and `make mutants` in that
-order, and `make formal` followed by `make elab`. It prints the time of
+order, and `make elab`, one build at a time, followed by `make formal`. It prints the time of
 each target, and at the end the peak and final size of the build folder.
 A target does not start with less than `CI_MIN_FREE_MB` (3,072 MB) free
 on the disk of the build folder. The
