@@ -594,8 +594,9 @@ compile its testbench for minutes longer while running that test only
 slightly faster. Builds and tests share one schedule, in the order of the
 list: a test starts as soon as its own bench is built, and ``make test``
 lists the top-level tests first because they run longest. A bench with a
-``copt`` file is built before all others, because its build and its
-longest test together are the longest chain of the run. Once a bench is
+``copt`` file is built, and its tests started, before all others, because
+its build and its longest test together are the longest chain of the
+run. Once a bench is
 linked, its precompiled headers, object files and libraries are deleted,
 because the tests need only the binary and the headers alone take about
 200 MB. ``NB_KEEP_OBJECTS=1`` keeps them. A test passes

@@ -149,12 +149,13 @@ export out root coverage timeout_s stop_after_fail objcache keep_objects
 
 # one schedule for builds and tests, in the order given, so that every test starts as soon as
 # its own bench is built and no core waits for the slowest build. A bench that asks for an
-# optimized build is built first, because its compile and its tests are the longest.
+# optimized build is built and run first, because its compile and its tests are the longest,
+# except where the tests must start in the order given.
 specs=("$@")
 benches=()
 for spec in "${specs[@]}"; do
   bench=${spec%%:*}
-  [ -f "$root/dv/$bench/copt" ] || continue
+  [ "$stop_after_fail" != 1 ] && [ -f "$root/dv/$bench/copt" ] || continue
   [[ " ${benches[*]} " == *" $bench "* ]] || benches+=("$bench")
 done
 first=${#benches[@]}
@@ -170,8 +171,15 @@ mkdir -p "$state"
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
   printf 'all:'
-  for ((b = 0; b < first; b++)); do printf ' build%d' "$b"; done
-  printf ' run%d' "${!specs[@]}"
+  for ((b = 0; b < first; b++)); do
+    printf ' build%d' "$b"
+    for s in "${!specs[@]}"; do
+      [ "${specs[s]%%:*}" = "${benches[b]}" ] && printf ' run%d' "$s"
+    done
+  done
+  for s in "${!specs[@]}"; do
+    [[ " ${benches[*]:0:first} " == *" ${specs[s]%%:*} "* ]] || printf ' run%d' "$s"
+  done
   echo
   for b in "${!benches[@]}"; do
     printf 'build%d:\n\t@build_bench %q >%q\n' "$b" "${benches[b]}" "$state/build$b"
