@@ -18,8 +18,14 @@ if command -v ccache >/dev/null; then
   objcache=1
 fi
 
-# bench folder and the tests run with the checkers bound in
+# bench folder and the tests run with the checkers bound in, the top-level benches first because
+# they build and run longest
 runs=(
+  "top uc2"
+  "top commit_traffic"
+  "top commit_resync"
+  "top_twr uc2"
+  "top_twr commit_resync"
   "unit/tree full_rate"
   "unit/tree gaps"
   "unit/tree banks"
@@ -43,11 +49,6 @@ runs=(
   "unit/dec delay_63"
   "unit/dec delay_sweep"
   "unit/dec reset"
-  "top uc2"
-  "top commit_traffic"
-  "top commit_resync"
-  "top_twr uc2"
-  "top_twr commit_resync"
 )
 
 build_bench() {
