@@ -70,11 +70,11 @@ The test command is `make ci`. It runs these targets:
 `.ci/run` installs the Debian packages it uses and calls `make ci`. It
 runs `make lint` first and then two chains side by side, which share
 `JOBS` job slots: `make test`, `make coverage` and `make mutants` in that
-order, and `make elab`, one build at a time, followed by `make formal`. It prints the time of
-each target, and at the end the peak and final size of the build folder.
-A target does not start with less than `CI_MIN_FREE_MB` (3,072 MB) free
-on the disk of the build folder. The
-tools of the image (Verilator 5.052, slang, Yosys, SymbiYosys, Verible and
+order, and `make elab`, one build at a time, followed by `make formal`.
+Each target's output appears when it ends, with its time. At the end
+`make ci` prints the peak and final size of the build folder. A target
+does not start with less than `CI_MIN_FREE_MB` (3,072 MB) free on the
+disk of the build folder. The tools of the image (Verilator 5.052, slang, Yosys, SymbiYosys, Verible and
 the OpenROAD flow with its ASAP7 platform) must be on the machine; the
 script fails if one is missing. `make synth`, `make pnr` and `make gate`
 run outside CI. `make synth` synthesizes the tree engine once and both
