@@ -11,6 +11,9 @@ class nb_apb_txn;
   longint        done_cycle;
   // a copy ran in the first access cycle of a transfer with wait states
   bit            copy_at_access;
+  // the refusal of a command judged by the state of its setup cycle
+  bit            judged;
+  bit            refused_at_setup;
 endclass
 
 class nb_apb_driver;

@@ -360,6 +360,7 @@ class nb_env;
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
     spy_status_step();
     txn = apb.sample(cycle);
+    if (apb.current != null && apb.state == nb_apb_driver::Setup) setup_judge(apb.current);
     if (txn != null && read_cycle() && read_first(txn)) begin
       // The event read in this cycle is stamped with the state before the access, so it is read
       // first, with the old bank. The access then sees the commit done.
@@ -498,10 +499,19 @@ class nb_env;
       return 1;
     if (txn.write && txn.addr == RegQuietLen && int'(txn.data[12:0]) > orbit_len) return 1;
     if (txn.write && txn.addr == RegResyncDelay && txn.data[7:0] < ResyncDelayMin) return 1;
-    if (txn.write && txn.addr == RegSpyCtrl) return spy_refusal(txn.data);
+    if (txn.write && txn.addr == RegSpyCtrl)
+      return txn.judged ? txn.refused_at_setup : spy_refusal(txn.data);
     if (txn.write && txn.addr == RegSpyLen && (txn.data[9:0] == 0 || txn.data[9:0] > SpyDepth))
       return 1;
     return 0;
+  endfunction
+
+  // A spy command is judged by the status of its setup cycle, before the read of that cycle, and
+  // acts in its access cycle.
+  function void setup_judge(nb_apb_txn txn);
+    if (!txn.write || txn.addr != RegSpyCtrl) return;
+    txn.judged = 1;
+    txn.refused_at_setup = spy_refusal(txn.data);
   endfunction
 
   function bit spy_refusal(bit [31:0] data);
