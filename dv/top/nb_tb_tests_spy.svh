@@ -249,13 +249,22 @@ class nb_spy_tests extends nb_tests;
     irq_rise_check(due + 1, 0, "SPY_STOPPED after a STOP in phase 2");
     ring_check(20, s + 1, s + 20, "STOP in phase 2");
 
-    // a STOP in phase 1, with READ accepted in the cycle stopped is set, the newest entry included
+    // READ set up in the last cycle before stopped and completing as it is set: refused
     s = clear_slot(now_slot() + 8, 50);
     capture(s, s + 20, 1, SpyArm);
     due = slot_cycle(s + 20) + LatencySpec;
-    command_done(SpyRead, due, "READ as stopped is set");
+    access_done(1, RegSpyCtrl, SpyRead, due, txn);
+    env.check(txn.err, "READ set up in the cycle before stopped is set: accepted");
+    irq_rise_check(due + 1, 0, "SPY_STOPPED with a refused READ in its cycle");
+    ring_check(20, s + 1, s + 20, "STOP in phase 1, READ refused");
+
+    // a STOP in phase 1, with READ set up in the cycle stopped is set, the newest entry included
+    s = clear_slot(now_slot() + 8, 50);
+    capture(s, s + 20, 1, SpyArm);
+    due = slot_cycle(s + 20) + LatencySpec;
+    command_done(SpyRead, due + 1, "READ set up as stopped is set");
     readout_wait("readout of the newest entry");
-    irq_rise_check(due + 1, 0, "SPY_STOPPED with a READ in its cycle");
+    irq_rise_check(due + 1, 0, "SPY_STOPPED with a READ set up in its cycle");
     ring_check(20, s + 1, s + 20, "STOP in phase 1");
 
     // a STOP in phase 3 does not capture the read of the next cycle
@@ -274,14 +283,24 @@ class nb_spy_tests extends nb_tests;
     status_at(due, 4'h2, "stopped after a STOP in the drain");
     irq_rise_check(due + 1, 0, "SPY_STOPPED after a STOP in the drain");
 
-    // stop on error, with PLAY accepted in the cycle stopped is set
+    // stop on error, with PLAY set up in the last cycle before stopped: refused
     f = clear_slot(now_slot() + 12, 50) + 25;
     fault_at(f, 0, FaultMisalign);
     env.write(RegSpyStart, 19);
     env.write(RegSpyLen, 1);
     command_done(SpyArm | SpyStopOnError, slot_cycle(f - 20) + 1, "ARM with STOP_ON_ERROR");
     due = slot_cycle(f) + LatencySpec;
-    command_done(SpyPlay | SpyStopOnError, due, "PLAY as stopped is set");
+    access_done(1, RegSpyCtrl, SpyPlay | SpyStopOnError, due, txn);
+    env.check(txn.err, "PLAY set up in the cycle before stopped is set: accepted");
+    irq_rise_check(due + 1, 0, "SPY_STOPPED after an errored event, PLAY refused");
+    ring_check(20, f - 19, f, "stop on error, PLAY refused");
+
+    // stop on error, with PLAY set up in the cycle stopped is set
+    f = clear_slot(now_slot() + 12, 50) + 25;
+    fault_at(f, 0, FaultMisalign);
+    command_done(SpyArm | SpyStopOnError, slot_cycle(f - 20) + 1, "ARM with STOP_ON_ERROR");
+    due = slot_cycle(f) + LatencySpec;
+    command_done(SpyPlay | SpyStopOnError, due + 1, "PLAY set up as stopped is set");
     playback_wait("playback of the errored entry");
     irq_rise_check(due + 1, 0, "SPY_STOPPED after an errored event");
     ring_check(20, f - 19, f, "stop on error");
