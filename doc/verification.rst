@@ -191,7 +191,9 @@ that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
 transferred, and ``playing`` in the cycle after the read of the last entry
 or after a ``STOP``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
-later. The refusal rules use these bits as they stand in the access cycle.
+later. The refusal rules use these bits, the range and ``STATUS.running``
+as they stand in the setup cycle of the command, before the read of that
+cycle, and an accepted command acts in its access cycle.
 Every ``SPY_STATUS`` read that completes is compared with the model's
 ``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
 ``capturing`` bit is compared too, except in the setup cycles of the
@@ -468,7 +470,7 @@ with the bench already built.
 ===============================  ==========================================================  =====
 Test                             What it checks                                              s
 ===============================  ==========================================================  =====
-``top:spy_stop_timing``          ``stopped`` at ``r + L`` after a ``STOP`` in each slot      12
+``top:spy_stop_timing``          ``stopped`` at ``r + L`` after a ``STOP`` in each slot      16
                                  phase and after an errored event with
                                  ``STOP_ON_ERROR``, and two cycles after a ``STOP`` in a
                                  quiet window one cycle before ``r + L``. A ``STOP`` three
@@ -476,10 +478,13 @@ Test                             What it checks                                 
                                  ``STOP`` in the drain changes nothing, and an empty
                                  capture stops two cycles after its ``STOP``.
                                  ``SPY_STOPPED`` rises one cycle after ``stopped``.
-                                 ``READ`` is refused in the cycle before ``stopped`` and
-                                 ``READ`` and ``PLAY`` are accepted in its cycle, with the
-                                 newest entry read out or replayed
-``top_twr:spy_stop_timing``      the same in the tower build                                 10
+                                 ``READ`` is refused when it completes in the cycle
+                                 before ``stopped``. ``READ`` and ``PLAY`` completing in
+                                 the cycle of ``stopped`` are refused, because their
+                                 setup phase is the cycle before, and accepted with their
+                                 setup phase in that cycle, with the newest entry read
+                                 out or replayed
+``top_twr:spy_stop_timing``      the same in the tower build                                 13
 ``top:spy_arm_drain``            an ``ARM`` in the last drain cycle, two cycles after the    11
                                  ``STOP`` and in the drain of a stop on error raises no
                                  ``SPY_STOPPED``. ``SPY_FIRST`` reads 0, and the new
