@@ -165,11 +165,20 @@ by a test or by reasoning, with its reason.
 - A spy readout cannot be cancelled: a consumer that never asserts
   `spy_tready_i` keeps `ARM`, `READ` and `PLAY` refused until reset. The
   specification says a readout runs to its last beat.
-- The specification leaves open when `SPY_STATUS.stopped` sets and when
-  `reading` and `playing` clear at a normal end, whether an `ARM` between
-  a capture stop and `stopped` raises `SPY_STOPPED`, where the ring
-  restarts after a second `ARM`, and what a resync restart does to a
-  playback. The top-level tests avoid those cycles and cases.
+- Spy cases that no test places exactly: an `ARM` or `READ` in the cycle
+  of the last readout beat or the last playback entry, a commit start in
+  the cycle `playing` clears, and a `PLAY` set up in the run-start cycle.
+  After a disable during a playback, the specification bounds the cycle
+  in which `playing` clears and `SPY_DONE` rises, and the tests check only
+  the bound. The unit bench of the spy checks the refusal of a command
+  held in its setup phase for several cycles only in its last setup
+  cycle.
+- The testbench of `nb_dec` is the longest build of `make test` (about
+  10 minutes): Verilator puts every test task of `tb_dec.sv` into one
+  function of about 240,000 lines, which the compiler takes on one core.
+- Three data fields of the compare stage of `nb_dec` (crossing, epoch and
+  raw results, about 52 flops) have a reset that their neighbors do not
+  need.
 - A `MODEL_DATA` word never written reads as unknown in simulation, and a
   commit of a partly written model puts unknown values into the banks. The
   specification does not say what such words hold.
