@@ -16,6 +16,17 @@ a window, back-to-back commits, a window closing on the last row, the
 first commit after reset, a reset in mid-copy, the shortest orbit, or 4
 against 128 trees.
 
+The reset retiming, the scan test mode and the registered register answers
+of each unit were reviewed in the same way, by one reviewer given the
+requirements, the changed specification and design documents and the RTL
+of those parts. The last five rows are its findings. It showed no fault
+for a reset in mid-traffic or mid-copy, a reset during an APB access, an
+access in the first cycle after reset, back-to-back transfers, a write
+followed at once by a read of the same register, refusals whose condition
+changes between setup and access, spy commands meeting a status change,
+``test_mode_i`` changing while reset is asserted, or the release of units
+laid out separately.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
@@ -84,3 +95,23 @@ against 128 trees.
      - low
      - A replay equals its original when no commit has completed since the capture was armed. ``SPY_STATUS.committed`` is set by every completed commit and cleared by ``ARM``.
      - ``top:spy_commit``, ``unit/spy:committed``, ``unit/spy:committed_arm``
+   * - A ``LINK_STATUS`` read set up in the cycle after a clear whose access cycle also set the flag again reads 0, and the next read reads 1, because the register view applied the clear in flight to every flag.
+     - medium
+     - The link unit passes the flags set in the previous cycle to the register block, which applies a clear in flight only to flags not set again.
+     - LNKTEST_COVER
+   * - ``lnk_tready_o`` rises one cycle after the units leave reset, while the input rule said it is high whenever the block is out of reset.
+     - low
+     - No change to the RTL. The specification states that ``tready`` is high from one cycle after reset ends. The block is disabled after reset, so no event is lost.
+     - ``top:reset_ready``, ``top:scan_reset``, ``top_twr:scan_reset``
+   * - The release edge was promised exactly for an asynchronous input, which a rise close to an edge can move by one edge.
+     - low
+     - The specification allows the release one edge later. The slot phase is set by the run-start resync, so latency does not change.
+     - no simulation (RTL simulation shows no metastability), argument in the specification
+   * - In scan test mode an APB transfer set up in the cycle in which ``rst_ni`` rises can meet a unit that leaves reset one edge later, because that path is not timed in test mode.
+     - low
+     - The specification promises transfers in test mode from the cycle after ``rst_ni`` rises.
+     - not simulated (zero-delay simulation releases every unit together); ``top:scan_reset`` starts its first access in the rise cycle
+   * - A ``MON_WINDOW`` write completing in the cycle a window starts had no stated outcome.
+     - low
+     - The specification states that the window starting in the access cycle takes the old length.
+     - no test places the write on that cycle (listed in the known issues)

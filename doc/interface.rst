@@ -21,7 +21,9 @@ active-low reset, ``rst_ni``. There is one clock domain and so one reset
 domain. A low ``rst_ni`` resets the whole block at once, without a clock.
 The release is synchronized by two flops and then retimed by one flop per
 unit, so every unit leaves reset on the same edge, the third rising edge
-of ``clk_i`` after ``rst_ni`` rises.
+of ``clk_i`` after ``rst_ni`` rises. Because ``rst_ni`` is asynchronous, a
+rise close to an edge can be taken at the next edge instead, so the
+release can come one edge later. The slot phase does not depend on it.
 
 While the block is in reset, every ``tready`` output is low, ``pready`` is
 low, ``dec_valid_o``, ``spy_tvalid_o`` and ``irq_o`` are low, and no port
@@ -46,8 +48,9 @@ every clock gate in the block is open and ``rst_ni`` drives the reset of
 every flop directly, without the synchronizer or the retiming flops, so a
 scan test controls the reset from the pin. The block then leaves reset
 when ``rst_ni`` rises, ``lnk_tready_o`` rises on the first rising edge
-after that, and an APB transfer may start in the cycle in which
-``rst_ni`` rises. Beyond the reset, the function of the block in test
+after that, and an APB transfer may start in the cycle after the one in
+which ``rst_ni`` rises. The path from ``rst_ni`` to the flops is not
+timed in test mode, so a unit can leave reset one edge after another. Beyond the reset, the function of the block in test
 mode is not specified.
 
 Ports
@@ -110,9 +113,10 @@ Event input
 Each link carries one record per event in four beats numbered 0 to 3 in
 ``tuser[13:12]``, with ``tlast`` on beat 3 and the event's crossing ID on
 every beat. Beats are normally sent on four consecutive cycles, one record
-every slot. There is no backpressure: ``tready`` is high whenever the
-block is out of reset, so a beat is taken on every cycle in which
-``tvalid`` is high.
+every slot. There is no backpressure: ``tready`` is high from one cycle
+after reset ends for as long as the block is out of reset, so a beat is
+taken on every cycle in which ``tvalid`` is high. The block is disabled
+after reset, so the one cycle without ``tready`` loses no event.
 
 Object link layout
 ~~~~~~~~~~~~~~~~~~
@@ -762,7 +766,8 @@ cause change ``L - 1`` cycles after the read cycle of the next window's
 first slot, when the decision of the window's last event has been
 counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
 snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
-window starts. While the monitor is stopped, every orbit start and every
+window starts after the access cycle of its write. A window that starts
+in the access cycle itself still takes the old value. While the monitor is stopped, every orbit start and every
 restart starts a window without taking a snapshot, so a non-zero value
 written then takes effect at the next orbit start, with the counters at
 zero. Software reads ``MON_SEQ`` before and after the snapshot
@@ -978,4 +983,8 @@ Resync restart during a playback                            the playback goes on
                                                             restart and the new window skipped
 ``PLAY`` right after the write that clears ``CTRL.ENABLE``  refused, although ``STATUS.running``
                                                             still reads 1 in its setup phase
+``MON_WINDOW`` write completing as a window starts          that window takes the old length, the
+                                                            new one applies from the next window
+``LINK_STATUS`` read set up right after a clear             shows a flag set in the access cycle of
+                                                            the clear, and not the flags cleared
 ==========================================================  ========================================
