@@ -101,8 +101,11 @@ valid bit of its own cycle.
 The status clear leaves ``nb_csr`` from a register and reaches the sticky
 bits one cycle after its access. The flags set in the access cycle are
 held for that cycle and excluded from the clear, which gives the result
-of a clear in the access cycle itself. The ``LINK_ERROR`` pulse compares
-the new flags with the sticky bits after the clear.
+of a clear in the access cycle itself. The link unit exports the register
+of those held flags, and ``nb_csr`` leaves them out of the clear that it
+applies to a read in the following cycle, so that the read returns what
+the link keeps. The ``LINK_ERROR`` pulse compares the new flags with the
+sticky bits after the clear.
 
 Pipeline and latency
 --------------------

@@ -70,7 +70,10 @@ Bench                  What it checks
                        MODEL_DATA, an access in the first cycle after reset, the
                        registered RESYNC and COMMIT strobes in the completion cycle,
                        monitor, spy and sine answers registered in the setup phase
-                       and the unit request strobes in the completion cycle
+                       and the unit request strobes in the completion cycle, and a
+                       ``LINK_STATUS`` read right after a clear whose access cycle
+                       sets one of the cleared flags, on every link
+                       (``clear_meets_set``)
 ``unit/resync``        ``nb_csr`` and ``nb_ttc`` together: the run start and restarts
                        by ``CTRL.RESYNC`` written in each phase of the grid at delays 17
                        to 21, 37 and 255, and the pin and the register in the same and

@@ -66,6 +66,7 @@ module nb_csr
     input  logic                                                    evt_read_i,
     input  logic                                                    event_error_i,
     input  link_status_t [        NumLinks-1:0]                     link_status_i,
+    input  link_flags_t  [        NumLinks-1:0]                     link_set_prev_i,
     input  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors_i,
     input  logic                                                    link_error_i,
     output logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear_o,
@@ -395,6 +396,15 @@ module nb_csr
   ctrl_reg_t ctrl_read;
   status_reg_t status_read;
   link_status_reg_t link_status_read;
+  link_flags_t [NumLinks-1:0] sticky_view;
+
+  // A clear still on its way to the link is applied here already, except to the flags that the
+  // link set in the access cycle of the clear, because the link keeps those.
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      sticky_view[l] = link_status_i[l].sticky & ~(status_clear_q[l] & ~link_set_prev_i[l]);
+    end
+  end
 
   always_comb begin
     id_read = '0;
@@ -419,8 +429,7 @@ module nb_csr
     status_read.epoch = epoch_i;
 
     link_status_read = '0;
-    // a clear still on its way to the link is already applied
-    link_status_read.sticky = link_status_i[link_index].sticky & ~status_clear_q[link_index];
+    link_status_read.sticky = sticky_view[link_index];
     link_status_read.beat3_phase = link_status_i[link_index].beat3_phase;
     link_status_read.locked = link_status_i[link_index].locked;
     link_status_read.lead = link_status_i[link_index].lead;
@@ -716,6 +725,13 @@ module nb_csr
   `NB_ASSERT(spy_refused_read_is_zero,
              spy_req_q && !apb_pwrite_i && spy_err_i |-> spy_rdata_i == '0)
   `NB_ASSERT_ONEHOT0(prescale_clear_one_hot, prescale_clear_q)
+  // the sticky bits that a read sees are those the link holds one cycle later, apart from flags
+  // the link sets in between
+  for (genvar l = 0; l < NumLinks; l++) begin : g_sticky_check
+    `NB_ASSERT(
+        sticky_view_kept,
+        $past(rst_ni) |-> link_status_i[l].sticky == ($past(sticky_view[l]) | link_set_prev_i[l]))
+  end
   `NB_ASSERT_KNOWN(apb_ready_known, apb_pready_o)
   `NB_ASSERT_KNOWN(apb_error_known, apb_pslverr_o)
   `NB_ASSERT_KNOWN(apb_data_known, apb_pready_o ? apb_prdata_o : '0)

@@ -45,6 +45,7 @@ module nb_lnk
     // status
     output link_status_t [     NumLinks-1:0]                     status_o,
     input  logic         [     NumLinks-1:0][LinkStickyBits-1:0] status_clear_i,
+    output link_flags_t  [     NumLinks-1:0]                     status_set_prev_o,
     output logic         [     NumLinks-1:0][LinkCountWidth-1:0] err_count_o,
     output logic                                                 link_error_o,
     output logic                                                 event_error_o
@@ -317,6 +318,7 @@ module nb_lnk
   end
 
   assign link_error_o = link_error_q;
+  assign status_set_prev_o = set_prev_q;
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_status
     always_comb begin

@@ -57,7 +57,11 @@ module tb_csr
   logic link_error = 0;
   crossing_t crossing = '0;
   logic [31:0] orbit = '0;
-  link_status_t [NumLinks-1:0] link_status = '0;
+  link_status_t [NumLinks-1:0] link_status;
+  link_status_t [NumLinks-1:0] link_fields = '0;
+  link_flags_t [NumLinks-1:0] link_sticky = '0;
+  link_flags_t [NumLinks-1:0] link_set = '0;
+  link_flags_t [NumLinks-1:0] link_set_prev = '0;
   logic [NumLinks-1:0][15:0] link_errors = '0;
 
   // model store
@@ -166,6 +170,7 @@ module tb_csr
       .evt_read_i         (evt_read),
       .event_error_i      (event_error),
       .link_status_i      (link_status),
+      .link_set_prev_i    (link_set_prev),
       .link_errors_i      (link_errors),
       .link_error_i       (link_error),
       .status_clear_o     (status_clear),
@@ -186,6 +191,20 @@ module tb_csr
       .spy_stopped_i      (1'b0),
       .spy_done_i         (1'b0)
   );
+
+  // Sticky bits as the link unit keeps them. The clear pulse arrives one cycle after the access
+  // cycle of its write, and the flags set in that access cycle are excluded from it.
+  always @(posedge clk) begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      link_sticky[l]   <= (link_sticky[l] & ~(status_clear[l] & ~link_set_prev[l])) | link_set[l];
+      link_set_prev[l] <= link_set[l];
+    end
+  end
+
+  always_comb begin
+    link_status = link_fields;
+    for (int unsigned l = 0; l < NumLinks; l++) link_status[l].sticky = link_sticky[l];
+  end
 
   nb_mdl #(
       .NumTrees       (NumTrees),
@@ -348,6 +367,78 @@ module tb_csr
     rst_n = 0;
     tick(3);
     rst_n = 1;
+  endtask
+
+  // one cycle of link flags
+  task automatic link_flag(int unsigned link, link_flags_t flags);
+    link_set[link] = flags;
+    tick();
+    link_set[link] = '0;
+  endtask
+
+  // A LINK_STATUS write and a read of the same register with no idle cycle between them. The link
+  // raises set_in_access in the access cycle of the write, and the read returns its answer.
+  task automatic clear_then_read(int unsigned link, link_flags_t clear, link_flags_t set_in_access,
+                                 output logic [31:0] rdata);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'('h080 + 4 * link);
+    pwdata = 32'(clear);
+    pstrb = 4'hF;
+    tick();
+    penable = 1;
+    link_set[link] = set_in_access;
+    @(posedge clk);
+    check(pready && !pslverr, "write completes in its first access cycle");
+    @(negedge clk);
+    link_set[link] = '0;
+    penable = 0;
+    pwrite = 0;
+    pwdata = '0;
+    pstrb = '0;
+    tick();
+    penable = 1;
+    @(posedge clk);
+    check(pready && !pslverr, "read completes in its first access cycle");
+    rdata = prdata;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  // A flag set in the access cycle of the write that clears it stays set, and a read right after
+  // the write sees every earlier write, so it returns the flag.
+  task automatic test_clear_meets_set();
+    logic [31:0] rdata;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      link_flag(l, 5'h02);
+      rd('h080 + 4 * l, 32'h02);
+      clear_then_read(l, 5'h06, 5'h04, rdata);
+      check(rdata == 32'h04, $sformatf(
+            "link %0d: read after the clear 0x%08x, 0x4 expected", l, rdata));
+      rd('h080 + 4 * l, 32'h04);
+      // the same flag set in the setup phase of the write is cleared
+      link_flag(l, 5'h10);
+      rd('h080 + 4 * l, 32'h14);
+      fork
+        clear_then_read(l, 5'h14, 5'h00, rdata);
+        begin
+          link_set[l] = 5'h10;
+          tick();
+          link_set[l] = '0;
+        end
+      join
+      check(rdata == 32'h0, $sformatf("link %0d: read after the clear 0x%08x, 0 expected", l, rdata
+            ));
+      rd('h080 + 4 * l, 32'h0);
+      // a flag set only in the access cycle, with no clear of that flag
+      clear_then_read(l, 5'h01, 5'h08, rdata);
+      check(rdata == 32'h08, $sformatf(
+            "link %0d: read after the clear 0x%08x, 0x8 expected", l, rdata));
+      wr('h080 + 4 * l, 32'h08);
+      rd('h080 + 4 * l, 32'h0);
+    end
   endtask
 
   // tests
@@ -711,10 +802,10 @@ module tb_csr
       for (int i = 0; i < 256; i += 37) rd('h400 + 4 * i, i * 3);
     end
     // link status clear and readback, on the last link
-    link_status[NumLinks-1].sticky[FlagLate] = 1;
-    link_status[NumLinks-1].locked = 1;
-    link_status[NumLinks-1].lead = 2;
-    link_status[NumLinks-1].beat3_phase = 3;
+    link_flag(NumLinks - 1, 5'h8);
+    link_fields[NumLinks-1].locked = 1;
+    link_fields[NumLinks-1].lead = 2;
+    link_fields[NumLinks-1].beat3_phase = 3;
     link_errors[NumLinks-1] = 16'h99;
     rd('h080 + 4 * (NumLinks - 1), 32'h2708);
     rd('h090 + 4 * (NumLinks - 1), 32'h99);
@@ -775,13 +866,13 @@ module tb_csr
     join
     check(rdata == 2 && !err, $sformatf("EVENT_COUNT %0d, 2 expected", rdata));
     // the clear pulse reaches the link in the setup phase of the next read
-    link_status[0].sticky = 5'h1F;
+    link_flag(0, 5'h1F);
     rd('h080, 32'h1F);
     wr('h080, 32'h3);
     rd('h080, 32'h1C);
-    link_status[0].sticky = 5'h1C;
     rd('h080, 32'h1C);
-    link_status[0].sticky = 5'h00;
+    wr('h080, 32'h1C);
+    rd('h080, 32'h0);
     // the table write lands in the setup phase of the next read
     if (!Tower) begin
       wr('h400 + 4 * 77, 32'h0000_5A5A);
@@ -1007,6 +1098,7 @@ module tb_csr
       "resync_delay": test_resync_delay();
       "feature_regs": test_feature_regs();
       "read_timing": test_read_timing();
+      "clear_meets_set": test_clear_meets_set();
       "first_cycle": test_first_cycle();
       "reset_access": test_reset_access();
       default: begin
