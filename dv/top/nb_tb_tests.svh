@@ -65,9 +65,9 @@ class nb_tests;
                                                  "uc3_tower", "commit_resync", "commit_resync_xinit",
                                                  "unmapped", "commit_meet", "spy_phase3",
                                                  "disable_read", "run_start_edge",
-                                                 "status_clear_meet", "beat3_phase",
-                                                 "commit_edges", "enable_resync", "spy_random",
-                                                 "spy_cancel", "link_error_meet",
+                                                 "status_clear_meet", "status_clear_read",
+                                                 "beat3_phase", "commit_edges", "enable_resync",
+                                                 "spy_random", "spy_cancel", "link_error_meet",
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
                                                  "spy_play_resync", "scan_reset"})) begin
@@ -83,7 +83,8 @@ class nb_tests;
         nb_link_tests link = new(env);
         link.run_link(name);
       end
-      "run_start_edge", "status_clear_meet", "beat3_phase", "commit_edges", "enable_resync": begin
+      "run_start_edge", "status_clear_meet", "status_clear_read", "beat3_phase", "commit_edges",
+          "enable_resync": begin
         nb_edge_tests edges = new(env);
         edges.run_edge(name);
       end

@@ -12,6 +12,7 @@ class nb_edge_tests extends nb_tests;
     case (name)
       "run_start_edge": run_start_edge();
       "status_clear_meet": status_clear_meet();
+      "status_clear_read": status_clear_read();
       "beat3_phase": beat3_phase();
       "commit_edges": commit_edges();
       "enable_resync": enable_resync();
@@ -363,6 +364,126 @@ class nb_edge_tests extends nb_tests;
     // a late record also errors the next slot, whose own record is not sent
     env.check(env.errored_slots.num() == 19, $sformatf(
               "%0d errored events, 19 planned", env.errored_slots.num()));
+    counters_check();
+    check_latency();
+  endtask
+
+  // A LINK_STATUS clear completing in cycle t, followed with no idle cycle by a read of the same
+  // link whose setup phase is t+1. The record sets the flag in t, one cycle before t or six
+  // cycles before t. Only a flag set in t survives the clear, and the read must see the clear.
+  task status_clear_read();
+    fault_e           kinds        [4] = '{FaultBeatId, FaultSkipBeat, FaultMisalign, FaultLate};
+    int               flag_bits    [4] = '{0, 1, 2, 3};
+    int               offsets      [3] = '{0, -1, -6};
+    longint           slots        [$];
+    int               bits         [$];
+    int               deltas       [$];
+    longint           set_cycle;
+    longint           clear_cycle;
+    nb_apb_txn        clear;
+    nb_apb_txn        status;
+    bit        [31:0] model_status;
+    setup_committed(0);
+    env.errored_slots.delete();
+    env.board.keep = 0;
+    env.lead = '{0, 2, 1, 3};
+    env.first_slot = 0;
+    env.last_slot = WindowStart - 10;
+    foreach (kinds[k])
+      foreach (offsets[d]) begin
+        longint slot;
+        slot = 30 + 13 * (3 * k + d);
+        fault_at(slot, 0, kinds[k]);
+        slots.push_back(slot);
+        bits.push_back(flag_bits[k]);
+        deltas.push_back(offsets[d]);
+      end
+    env.start_run(2, 0);
+
+    foreach (slots[i]) begin
+      int    errors_before;
+      bit    expect_set;
+      string what;
+      // link 0 has lead 0, a late record arrives one slot later
+      set_cycle = env.base + 4 * slots[i] - 2 + 1;
+      if (bits[i] == 3) set_cycle += 4;
+      clear_cycle = set_cycle - deltas[i];
+      what = $sformatf(
+          "clear of bit %0d in cycle t with the flag set in t%s%0d, read from t+1",
+          bits[i],
+          deltas[i] < 0 ? "" : "+",
+          deltas[i]
+      );
+      wait (env.cycle >= set_cycle - 40);
+      env.write(RegLinkStatus, 32'h1F);
+      env.write(RegIntCause, 32'h04);
+      env.read_check(RegLinkStatus, 0, 32'h1F, {what, ": LINK_STATUS before"});
+      errors_before = env.link_errors(0);
+
+      // write then read, queued together so that the read setup follows the write access
+      env.check(env.cycle < clear_cycle - 12, {what, ": planned too late"});
+      wait (env.cycle >= clear_cycle - 12);
+      env.wait_apb_idle();
+      wait (env.cycle >= clear_cycle - 2);
+      clear = new();
+      clear.write = 1;
+      clear.addr = RegLinkStatus;
+      clear.data = 32'(1) << bits[i];
+      clear.strb = 4'hF;
+      status = new();
+      status.write = 0;
+      status.addr = RegLinkStatus;
+      env.apb.push(clear);
+      env.apb.push(status);
+      wait (clear.done);
+      model_status = env.link_status(0);
+      wait (status.done);
+      env.check(clear.done_cycle == clear_cycle, $sformatf(
+                "%s: clear completed in cycle %0d, planned %0d", what, clear.done_cycle, clear_cycle
+                ));
+      env.check(status.start_cycle == clear.done_cycle + 1, $sformatf(
+                "%s: read setup in cycle %0d, clear completed in %0d",
+                what,
+                status.start_cycle,
+                clear.done_cycle
+                ));
+      env.check(env.link_error_last == set_cycle, $sformatf(
+                "%s: the model set the flag in cycle %0d, planned %0d",
+                what,
+                env.link_error_last,
+                set_cycle
+                ));
+
+      // spec rule first, then the model as it stood at the end of t
+      expect_set = deltas[i] == 0;
+      env.check((status.rdata & 32'h1F) == 32'(expect_set) << bits[i], $sformatf(
+                "%s: LINK_STATUS read 0x%08h, expected bits 4:0 0x%02h",
+                what,
+                status.rdata,
+                32'(expect_set) << bits[i]
+                ));
+      env.check((status.rdata & 32'h1F) == (model_status & 32'h1F), $sformatf(
+                "%s: LINK_STATUS read 0x%08h, model 0x%08h at the end of the clear cycle",
+                what,
+                status.rdata,
+                model_status
+                ));
+      env.check(!status.err, {what, ": LINK_STATUS read answered with pslverr"});
+
+      // the state afterwards
+      env.wait_cycles(4);
+      env.read_check(RegLinkStatus, 32'(expect_set) << bits[i], 32'h1F, {what, ": LINK_STATUS later"
+                     });
+      env.read_check(RegLinkStatus, env.link_status(0), 32'h371F, {
+                     what, ": LINK_STATUS later against the model"});
+      env.read_check(RegLinkErrors, errors_before + 1, 32'hFFFF, {what, ": LINK_ERRORS"});
+    end
+    env.stop_run();
+    env.drain();
+    print_summary();
+    // a late record also errors the next slot, whose own record is not sent
+    env.check(env.errored_slots.num() == 15, $sformatf(
+              "%0d errored events, 15 planned", env.errored_slots.num()));
     counters_check();
     check_latency();
   endtask

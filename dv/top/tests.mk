@@ -23,6 +23,7 @@ TOP_TESTS += top:spy_phase3
 TOP_TESTS += top:disable_read
 TOP_TESTS += top:run_start_edge
 TOP_TESTS += top:status_clear_meet
+TOP_TESTS += top:status_clear_read
 TOP_TESTS += top:beat3_phase
 TOP_TESTS += top:commit_edges
 TOP_TESTS += top:spy_cancel

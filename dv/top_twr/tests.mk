@@ -12,6 +12,7 @@ TOP_TESTS += top_twr:directed_xinit:+verilator+rand+reset+2,+verilator+seed+3
 TOP_TESTS += top_twr:commit_resync_xinit:+verilator+rand+reset+2,+verilator+seed+8
 TOP_TESTS += top_twr:run_start_edge
 TOP_TESTS += top_twr:status_clear_meet
+TOP_TESTS += top_twr:status_clear_read
 TOP_TESTS += top_twr:beat3_phase
 TOP_TESTS += top_twr:commit_edges
 TOP_TESTS += top_twr:enable_resync
