@@ -217,9 +217,11 @@ Every top-level test is written for any tree count from 4 up. Windows,
 copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
-with few trees. Every top-level test of both builds (51 tests) passes at
-4, 8 and 32 trees, in runs outside CI with ``-GNUM_TREES`` added to the
-bench file lists. ``make test`` runs them at 128. The sizes differ in
+with few trees. Every top-level test of both builds but
+``status_clear_read`` (51 tests) passes at 4, 8 and 32 trees, in runs
+outside CI with ``-GNUM_TREES`` added to the bench file lists.
+``status_clear_read`` was run at 4 and 128 trees in both builds.
+``make test`` runs them all at 128. The sizes differ in
 these tests:
 
 * ``uc2`` and ``uc2_resync`` use the longest window that is too short for
@@ -446,6 +448,14 @@ Test                                  What it checks                            
                                       the clear completed after that cycle, the record is
                                       counted once and ``LINK_ERROR`` is raised
 ``top_twr:status_clear_meet``         the same in the tower build                                 7
+``top:status_clear_read``             a ``LINK_STATUS`` clear of one flag completing in cycle t,  11
+                                      followed with no idle cycle by a read of the same link
+                                      whose setup phase is t+1, with the flag set by a record in
+                                      t, one cycle before t or six cycles before t. The read
+                                      returns the flag set only when it was set in t, as the
+                                      alignment model has it at the end of t, and the record is
+                                      counted once
+``top_twr:status_clear_read``         the same in the tower build                                 9
 ``top:beat3_phase``                   ``LINK_STATUS`` after reset and a beat 3 sent while         1
                                       disabled before any run start, the beat-3 phase of a link
                                       outside ``LINK_EN`` after a beat 3 in each slot phase of a
