@@ -98,7 +98,7 @@ laid out separately.
    * - A ``LINK_STATUS`` read set up in the cycle after a clear whose access cycle also set the flag again reads 0, and the next read reads 1, because the register view applied the clear in flight to every flag.
      - medium
      - The link unit passes the flags set in the previous cycle to the register block, which applies a clear in flight only to flags not set again.
-     - LNKTEST_COVER
+     - ``top:status_clear_read``, ``top_twr:status_clear_read``, ``unit/csr:clear_meets_set``, ``unit/csr_twr:clear_meets_set``
    * - ``lnk_tready_o`` rises one cycle after the units leave reset, while the input rule said it is high whenever the block is out of reset.
      - low
      - No change to the RTL. The specification states that ``tready`` is high from one cycle after reset ends. The block is disabled after reset, so no event is lost.
