@@ -610,6 +610,12 @@ ports, the feature blocks and the link status rules, and committed before
 their first run. The first draw for row 58 hit the bound of a generate
 loop, which does not build, so that row was written by hand as a swap of
 the two halves of the sine lookup indices.
+Rows 29 and 33 first mutated helper signals of the stage checks of
+``nb_tree``. When those checks were rewritten, the rows were moved onto
+the stage logic itself, the valid and the phase of the first stage, with
+the same kind of fault. Rows 11, 45 and 51 were moved onto the rewritten
+lines of the registered register answers, and row 57 onto the renamed
+output register of ``nb_dec``, each with the same fault.
 
 The outcome of every row in the last ``make mutants`` run is below. For a
 killed row it names the first failing test in the order of the test names.
@@ -648,14 +654,14 @@ Row   Unit   Kind      File                    Outcome
 34    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:disable_copy``
 35    lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
 36    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
-38    spy    control   ``nb_spy_readout.sv``   killed by ``unit/spy:capture_short``
+38    spy    control   ``nb_spy_readout.sv``   killed by ``unit/spy:arm_in_drain``
 39    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
 40    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
 41    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
 42    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
 43    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``
 44    dec    control   ``nb_dec.sv``           killed by ``unit/dec:bank_write``
-45    spy    data      ``nb_spy_regs.sv``      killed by ``unit/spy:capture_short``
+45    spy    data      ``nb_spy_regs.sv``      killed by ``unit/spy:arm_in_drain``
 46    feat   data      ``nb_feat_pair.sv``     killed by ``unit/feat:dphi_edges``
 47    csr    control   ``nb_csr.sv``           killed by ``unit/csr:feature_regs``
 48    mdl    control   ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
