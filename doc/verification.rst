@@ -678,7 +678,7 @@ Row   Unit   Kind      File                    Outcome
 ====  =====  ========  ======================  ========================================
 
 The run reported 52 rows, 48 killed, 4 survivors (one waived, three
-proved equivalent) and no errors, in 372 s under ``.ci/run``, with the
+proved equivalent) and no errors, in 357 s under ``.ci/run``, with the
 tests of each row stopping at its first kill, on an 8-core machine shared
 with a layout.
 

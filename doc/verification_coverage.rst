@@ -146,7 +146,7 @@ Results
 
 The data below is that of a run of ``make coverage`` under ``.ci/run``
 from a fresh clone, which merged the data of the ``make test`` run before
-it (234 instrumented tests, all passing), with a layout running on the
+it (255 instrumented tests, all passing), with a layout running on the
 same machine. The
 source figures were counted from that run's merged data by
 ``dv/coverage_count.py``, and the per-specialization figures are the
@@ -155,9 +155,9 @@ tool's summary of the same data.
 ==============  ====================  ==========================  ======
 Type            Source points hit     Per specialization          Target
 ==============  ====================  ==========================  ======
-Line            372 of 373 (99.7 %)   1,027 of 1,112 (92.4 %)     90 %
-Branch          501 of 504 (99.4 %)   1,435 of 1,492 (96.2 %)     90 %
-Cover point     18 of 18              48 of 59                    all
+Line            398 of 399 (99.7 %)   1,090 of 1,178 (92.5 %)     90 %
+Branch          499 of 502 (99.4 %)   1,443 of 1,496 (96.5 %)     90 %
+Cover point     21 of 21              54 of 67                    all
 ==============  ====================  ==========================  ======
 
 The source points not hit in that run are the ``else if`` arm that

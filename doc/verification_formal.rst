@@ -359,36 +359,37 @@ Results
 
 Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) under
 ``.ci/run`` from a fresh clone, on an 8-core machine shared with a layout
-run. The whole target took 559 s, set by the concurrent forms. In an
-earlier run of the same proofs with a load average of 27 to 31 throughout,
-the target took 1,205 s and the longest proof (``leaf_8``) 942 s.
+run and with ``make test`` beside it, as ``make ci`` runs them. The whole
+target took 783 s, set by the concurrent forms. In an earlier run of the
+same proofs with a load average of 27 to 31 throughout, the target took
+1,205 s and the longest proof (``leaf_8``) 942 s.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            357       reached
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            166       reached
-nb_core latency_obj        abc pdr          unbounded                     52        pass
-nb_core order_obj          abc pdr          unbounded                     63        pass
-nb_core epoch_obj          abc pdr          unbounded                     404       pass
-nb_core latency_twr        abc pdr          unbounded                     35        pass
-nb_core order_twr          abc pdr          unbounded                     44        pass
-nb_core epoch_twr          abc pdr          unbounded                     243       pass
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          24        pass
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          6         pass
-nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          7         pass
-nb_tree fold_4             abc pdr          unbounded                     266       pass
-nb_tree fold_8             abc pdr          unbounded                     365       pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   409       pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    165       pass
-nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    303       pass
-nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          125       pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          72        pass
-nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          94        pass
-nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          21        pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          21        pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          13        pass
-sva                        verilator        28 tests                      559       pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            191       reached
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            115       reached
+nb_core latency_obj        abc pdr          unbounded                     42        pass
+nb_core order_obj          abc pdr          unbounded                     47        pass
+nb_core epoch_obj          abc pdr          unbounded                     193       pass
+nb_core latency_twr        abc pdr          unbounded                     27        pass
+nb_core order_twr          abc pdr          unbounded                     31        pass
+nb_core epoch_twr          abc pdr          unbounded                     101       pass
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          13        pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          4         pass
+nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          4         pass
+nb_tree fold_4             abc pdr          unbounded                     148       pass
+nb_tree fold_8             abc pdr          unbounded                     227       pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   332       pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    106       pass
+nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    298       pass
+nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          133       pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          55        pass
+nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          100       pass
+nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          19        pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          15        pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          9         pass
+sva                        verilator        28 tests                      783       pass
 =========================  ===============  ============================  ========  =======
 
 The reach tasks are bounded searches that stop at the first trace, found
@@ -475,7 +476,7 @@ Bench           Tests
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
 message in its log. In the run of the results table all 28 tests passed,
-in 559 s with the builds, which started from an empty build folder.
+in 783 s with the builds, which started from an empty build folder.
 
 Limits
 ------
