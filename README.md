@@ -105,13 +105,14 @@ netlist of the tower build in Verilator (see `syn/results.rst`).
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
 | Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
 | Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
-| Layout of `nb_mdl` | no negative setup or hold slack, no router violation, no slew violation | +680.0 / +36.5 ps at WC, +1086.2 / +16.9 ps at BC, 0 router violations, 3 maximum-slew violations (worst -1.1 ps), so the check fails | `make -C syn pnr-unit UNIT=nb_mdl` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the registered APB read data) | `make -C syn gate-obj` |
-| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (RTL before the registered APB read data, see known issues) | `make -C syn gate-top` |
-| Line and branch coverage | at least 90 % of points, every cover point hit | 372 of 373 line points (99.7 %), 501 of 504 branch points (99.4 %), 18 of 18 cover points, each source point counted once (1,027 of 1,112 and 1,435 of 1,492 counted per parameterization) | `make coverage` |
+| Layout of `nb_mdl` | no negative setup or hold slack, no router violation, no slew violation | +680.0 / +36.5 ps at WC, +1086.2 / +16.9 ps at BC, 0 router violations, 3 maximum-slew violations (worst -1.1 ps), so the check fails; missed after two attempts | `make -C syn pnr-unit UNIT=nb_mdl` |
+| Layout of `nb_spy` | every net routed, no negative slack | stopped in clock tree synthesis on 3 unplaceable buffers, +451.3 ps WC setup after detailed placement; missed after two attempts | `make -C syn pnr-unit UNIT=nb_spy` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the link status flags passed to the register block) | `make -C syn gate-obj` |
+| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (same RTL as the object build, see known issues) | `make -C syn gate-top` |
+| Line and branch coverage | at least 90 % of points, every cover point hit | 398 of 399 line points (99.7 %), 499 of 502 branch points (99.4 %), 21 of 21 cover points, each source point counted once (1,090 of 1,178 and 1,443 of 1,496 counted per parameterization) | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 52 rows: 48 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 20 of 20 proved (8 by PDR, 12 by k-induction), among them bank selection of `nb_tree`, `nb_acc` and `nb_dec`, the leaves of `nb_tree` against a walk of the record at 4 trees, `nb_acc` at 16 trees and the replay path of `nb_dec`; both reach checks find their trace within 90 cycles; the concurrent forms pass in 28 of 28 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 2,006 s on 8 cores shared with a layout run (lint 26 s, elab 165 s, test 880 s, formal 559 s, mutants 372 s, coverage 4 s on the data of `make test`), over the target | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 1,945 s on 8 cores shared with a layout and a gate-level run (lint 12 s, then elab 631 s and formal 783 s beside test 1,571 s, coverage 4 s and mutants 357 s), over the target; build folder at most 2,273 MB | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -120,37 +121,46 @@ by a test or by reasoning, with its reason.
 
 - `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
   `nb_csr` on earlier copies of the RTL (`syn/results.rst` says what has
-  changed since). The first layout of `nb_mdl` routed with no violation
-  and positive slack (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but
-  fails the check on three maximum-slew violations of at most 1.1 ps over
-  the 320 ps limit. `nb_spy` was not laid out again after
-  its first layout stopped on the hold of its payload macros, which its
-  input port drove directly; every macro pin of `nb_spy`, `nb_mdl` and
-  `nb_dec` is now driven from a flop. `nb_lnk`, `nb_dec`, `nb_tree` and
-  `nb_feat` have not been laid out. `nb_tree` at 32 trees is assembled
-  from 8 tree engines laid out as blocks; the engine's block layout (about
-  51,000 instances) was stopped after 70 minutes in the pin access step of
-  global routing, which had reached 20,000 instances in 46 minutes on a
-  loaded machine, so it needs a run of several hours of its own.
-  `nb_feat` is now built from blocks that take no parameter and are each
-  under 21,000 cells; its set-up was run to pin placement around their
-  floorplan abstracts, and none of them has been laid out.
+  changed since). `nb_mdl` and `nb_spy` missed after two attempts each.
+  The best layout of `nb_mdl` routed with no violation and positive slack
+  (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but fails the check on
+  three maximum-slew violations of at most 1.1 ps over the 320 ps limit.
+  Its second attempt, with slew and load repaired 10 % inside their
+  limits, was stopped by the machine's out-of-memory handler in detailed
+  routing and had not finished detailed routing again when the session
+  ended. The best layout of `nb_spy` reached +451.3 ps of WC setup slack
+  after detailed placement and stopped in clock tree synthesis, where
+  detailed placement could not place a clock buffer and two wire buffers
+  (its first attempt stopped on the hold of its payload macros, which its
+  input port drove directly). `nb_lnk`, `nb_dec`, `nb_tree` and `nb_feat`
+  have not been laid out. `nb_tree` at 32 trees is assembled from 8 tree
+  engines laid out as blocks; the engine's block layout (about 51,000
+  instances) was stopped after 70 minutes in the pin access step of global
+  routing, which had reached 20,000 instances in 46 minutes on a loaded
+  machine, so it needs a run of several hours of its own. The engine has
+  since gained the scan test-mode pin. `nb_feat` is built from blocks that
+  take no parameter and are each under 21,000 cells; its set-up was run to
+  pin placement around their floorplan abstracts, and none of them has
+  been laid out.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
   been run. `make synth` keeps the tree engine as its own module. The tops
   at 128 trees were last synthesized before the macro pins were
   registered, and then showed -1.4 ps of hold slack at BC before
   placement on a write port of the output delay register file.
 - The gate-level runs (`make -C syn gate-obj` and `gate-top`) passed on
-  the RTL before the registered APB read data and the enabling resync
-  write, and were not repeated after them. The top-level testbench runs on
+  the RTL before the link status flags were passed to the register block
+  for a read right after a clear, and were not repeated after that change.
+  The top-level testbench runs on
   a netlist only in the tower build at 4 trees (`uc3_tower`, `uc4`,
   `unmapped`), with the three sequential ASAP7 cells replaced by models
   written from their liberty functions, because Verilator 5.052 simulates
   the platform's flop models wrongly once an asynchronous reset has
   changed.
-- The last `.ci/run` took 2,006 s on 8 cores shared with a layout run,
-  above the half hour aimed at. `make test` (880 s, 234 tests built with
-  coverage) and `make formal` (559 s) take most of it.
+- The last `.ci/run` took 1,945 s on 8 cores shared with a layout and a
+  gate-level run, above the half hour aimed at. The chain of `make test`
+  (1,571 s, 255 tests built with coverage), `make coverage` and
+  `make mutants` sets it, and the build of the `nb_dec` testbench is its
+  longest step.
 - `make test` runs the top-level tests at 128 trees only. Every one passes
   at 4, 8 and 32 trees in runs outside CI.
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
@@ -179,6 +189,8 @@ by a test or by reasoning, with its reason.
 - Three data fields of the compare stage of `nb_dec` (crossing, epoch and
   raw results, about 52 flops) have a reset that their neighbors do not
   need.
+- No test places a `MON_WINDOW` write on the cycle in which a window
+  starts, where the specification gives the old length to that window.
 - A `MODEL_DATA` word never written reads as unknown in simulation, and a
   commit of a partly written model puts unknown values into the banks. The
   specification does not say what such words hold.
