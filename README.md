@@ -127,8 +127,7 @@ by a test or by reasoning, with its reason.
   three maximum-slew violations of at most 1.1 ps over the 320 ps limit.
   Its second attempt, with slew and load repaired 10 % inside their
   limits, was stopped by the machine's out-of-memory handler in detailed
-  routing and had not finished detailed routing again when the session
-  ended. The best layout of `nb_spy` reached +451.3 ps of WC setup slack
+  routing, and its restart from global routing did not complete. The best layout of `nb_spy` reached +451.3 ps of WC setup slack
   after detailed placement and stopped in clock tree synthesis, where
   detailed placement could not place a clock buffer and two wire buffers
   (its first attempt stopped on the hold of its payload macros, which its
