@@ -84,9 +84,9 @@ run outside CI. `make synth` synthesizes the tree engine once and both
 tops at 128 trees around it. `make pnr` runs the flow unit by unit from
 one configuration and one SDC. `nb_tree` at 32 trees is assembled from 8
 hardened tree engines, because it does not fit one flat run on a 24 GB
-machine, and `nb_feat` from its sub-blocks in the same way. Neither has
-been laid out yet (see the known issues). Every other unit is laid out
-flat and whole. `make gate` runs the 8-tree netlist of the object build
+machine, and `nb_feat` from its sub-blocks in the same way. Every other
+unit is laid out flat and whole. The known issues say which units have
+been laid out, and neither `nb_tree` nor `nb_feat` has been yet. `make gate` runs the 8-tree netlist of the object build
 in Icarus, and three tests of the top-level testbench on the 4-tree
 netlist of the tower build in Verilator (see `syn/results.rst`).
 
