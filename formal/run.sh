@@ -93,13 +93,7 @@ mkdir -p "$state"
     printf 'proof%d:\n\t@run_proof %s\n' "$p" "$(printf '%q ' ${proofs[p]})"
   done
 } >"$state/schedule.mk"
-jobserver=$(grep -o -E -e '--jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
-slots=$(grep -o -E -e '(^| )-j[0-9]+' <<<"${MAKEFLAGS:-}" | head -1)
-if [ -n "$jobserver" ]; then
-  MAKEFLAGS="$slots $jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
-else
-  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
-fi
+"$root/dv/run_schedule.sh" "$state/schedule.mk" "$jobs"
 
 pass=0
 fail=0

@@ -112,13 +112,7 @@ mapfile -t benches < <(printf '%s\n' "${runs[@]}" | awk '{print $1}' | awk '!see
     done
   done
 } >"$state/schedule.mk"
-jobserver=$(grep -o -E -e '--jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
-slots=$(grep -o -E -e '(^| )-j[0-9]+' <<<"${MAKEFLAGS:-}" | head -1)
-if [ -n "$jobserver" ]; then
-  MAKEFLAGS="$slots $jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
-else
-  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
-fi
+"$root/dv/run_schedule.sh" "$state/schedule.mk" "$jobs"
 
 cat "$state"/build* 2>/dev/null
 results=$(for r in "${!runs[@]}"; do

@@ -112,13 +112,7 @@ mkdir -p "$state"
     printf 'row%d:\n\t@run_row_at %d >%q\n' "$n" "$n" "$state/row$n"
   done
 } >"$state/schedule.mk"
-jobserver=$(grep -o -E -e '--jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
-slots=$(grep -o -E -e '(^| )-j[0-9]+' <<<"${MAKEFLAGS:-}" | head -1)
-if [ -n "$jobserver" ]; then
-  MAKEFLAGS="$slots $jobserver" MFLAGS= make -k --no-print-directory -f "$state/schedule.mk" all
-else
-  MAKEFLAGS= MFLAGS= make -k -j "$jobs" --no-print-directory -f "$state/schedule.mk" all
-fi
+"$root/dv/run_schedule.sh" "$state/schedule.mk" "$jobs"
 results=$(cat "$state"/row* 2>/dev/null)
 echo "$results" | sort -k2 -n
 if [ -f "$out/disk_full" ]; then

@@ -1,0 +1,13 @@
+#!/usr/bin/env bash
+# runs the target all of a generated makefile on the job slots of the calling make, or on JOBS
+# slots of its own when no make called
+set -u
+schedule=$1
+jobs=$2
+jobserver=$(grep -o -E -e '--jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | head -1)
+slots=$(grep -o -E -e '(^| )-j[0-9]+' <<<"${MAKEFLAGS:-}" | head -1)
+if [ -n "$jobserver" ]; then
+  MAKEFLAGS="$slots $jobserver" MFLAGS= exec make -k --no-print-directory -f "$schedule" all
+else
+  MAKEFLAGS= MFLAGS= exec make -k -j "$jobs" --no-print-directory -f "$schedule" all
+fi
