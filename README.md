@@ -185,6 +185,9 @@ by a test or by reasoning, with its reason.
 - The testbench of `nb_dec` is the longest build of `make test` (about
   10 minutes): Verilator puts every test task of `tb_dec.sv` into one
   function of about 240,000 lines, which the compiler takes on one core.
+- The answer flops of `nb_mon`, `nb_spy_regs` and the sine table load
+  the register at the held APB address in every cycle, with or without a
+  request, so they toggle more than a load on the setup phase alone would.
 - Three data fields of the compare stage of `nb_dec` (crossing, epoch and
   raw results, about 52 flops) have a reset that their neighbors do not
   need.
