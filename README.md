@@ -112,7 +112,7 @@ netlist of the tower build in Verilator (see `syn/results.rst`).
 | Line and branch coverage | at least 90 % of points, every cover point hit | 398 of 399 line points (99.7 %), 499 of 502 branch points (99.4 %), 21 of 21 cover points, each source point counted once (1,090 of 1,178 and 1,443 of 1,496 counted per parameterization) | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 52 rows: 48 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 20 of 20 proved (8 by PDR, 12 by k-induction), among them bank selection of `nb_tree`, `nb_acc` and `nb_dec`, the leaves of `nb_tree` against a walk of the record at 4 trees, `nb_acc` at 16 trees and the replay path of `nb_dec`; both reach checks find their trace within 90 cycles; the concurrent forms pass in 28 of 28 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 1,945 s on 8 cores shared with a layout and a gate-level run (lint 12 s, then elab 631 s and formal 783 s beside test 1,571 s, coverage 4 s and mutants 357 s), over the target; build folder at most 2,273 MB | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 890 s on 8 cores with no other job (lint 12 s, then elab 264 s and formal 310 s beside test 655 s, coverage 2 s and mutants 221 s); 1,945 s in an earlier run shared with a layout and a gate-level run; build folder at most 2,273 MB | `.ci/run` (`make ci`) |
 
 ## Known issues
 
@@ -155,11 +155,11 @@ by a test or by reasoning, with its reason.
   written from their liberty functions, because Verilator 5.052 simulates
   the platform's flop models wrongly once an asynchronous reset has
   changed.
-- The last `.ci/run` took 1,945 s on 8 cores shared with a layout and a
-  gate-level run, above the half hour aimed at. The chain of `make test`
-  (1,571 s, 255 tests built with coverage), `make coverage` and
-  `make mutants` sets it, and the build of the `nb_dec` testbench is its
-  longest step.
+- `.ci/run` took 890 s on 8 cores with no other job, but 1,945 s when a
+  layout and a gate-level run shared the machine, above the half hour
+  aimed at. The chain of `make test` (255 tests built with coverage),
+  `make coverage` and `make mutants` sets it, and the build of the
+  `nb_dec` testbench is its longest step.
 - `make test` runs the top-level tests at 128 trees only. Every one passes
   at 4, 8 and 32 trees in runs outside CI.
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
