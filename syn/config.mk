@@ -89,3 +89,11 @@ export CAP_MARGIN ?= 10
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
+
+# The 14 macros of nb_spy left channels between them in which detailed
+# placement could not fit the buffers of clock tree synthesis. Its macros get
+# a wider halo and its core more room, so every channel holds full rows.
+ifeq ($(UNIT),nb_spy)
+  export MACRO_PLACE_HALO = 6 6
+  export CORE_UTILIZATION = 30
+endif
