@@ -173,7 +173,9 @@ changes, the testbench evaluates the event of that read first, with the
 old bank, and then applies the access with the commit completed. A
 ``SPY_CTRL`` command or a ``CTRL.ENABLE`` clear that completes in a read
 cycle is likewise applied after that read, and a ``SPY_CTRL`` command that
-completes in slot phase 3 acts at the read of the next cycle. A replayed
+completes in slot phase 3 acts at the read of the next cycle. A playback
+holds a pending copy back until the cycle in which ``SPY_STATUS.playing``
+clears, and the copy can start in that cycle. A replayed
 event is evaluated by the model of the current epoch with its captured due
 vector, and it must equal its capture when no commit has completed since
 the capture was armed. The ``tready`` outputs are checked in every cycle
@@ -193,7 +195,8 @@ dropped. The spy model also predicts the status cycles. It sets
 that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
 transferred, and ``playing`` in the cycle after the read of the last entry
-or after a ``STOP``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
+or after a ``STOP``, and in the second cycle after a write that clears
+``CTRL.ENABLE``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
 later. The refusal rules use these bits, the range and ``STATUS.running``
 as they stand in the setup cycle of the command, before the read of that
 cycle, and an accepted command acts in its access cycle.
@@ -201,8 +204,7 @@ Every ``SPY_STATUS`` read that completes is compared with the model's
 ``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
-specification gives no cycle, and ``playing`` is not compared in the two
-cycles after ``CTRL.ENABLE`` is cleared in a playback. The spy tests below
+specification gives no cycle. The spy tests below
 enable only the spy causes and check ``irq_o`` against the model in every
 cycle. ``LINK_ERROR`` is predicted in
 the cycle in which the alignment model sets the status bit, after an
@@ -527,6 +529,25 @@ Test                             What it checks                                 
                                  captured decision, no decision falls in the window, and
                                  ``SPY_DONE`` rises two cycles after the last entry's read
 ``top_twr:spy_play_resync``      the same in the tower build                                 7
+``top:spy_read_end_meet``        ``READ`` and ``ARM`` completing in the cycle of the last    18
+                                 readout beat and in the next are refused, two cycles
+                                 later accepted
+``top_twr:spy_read_end_meet``    the same in the tower build
+``top:spy_play_end_meet``        ``READ`` and ``ARM`` completing in the read cycle of the    17
+                                 last playback entry and in the next are refused, two
+                                 cycles later accepted
+``top_twr:spy_play_end_meet``    the same in the tower build
+``top:spy_commit_play_end``      a pending copy starts in the cycle ``playing`` clears
+                                 after a ``STOP`` in a quiet window and fills the window
+                                 exactly, and one cycle later aborts and retries
+``top_twr:spy_commit_play_end``  the same in the tower build
+``top:spy_play_run_start``       ``PLAY`` set up in the cycle t of the run-start resync or   12
+                                 just before the run start is refused
+``top_twr:spy_play_run_start``   the same in the tower build
+``top:spy_disable_play``         ``playing`` clears two cycles and ``SPY_DONE`` three
+                                 cycles after a disable in each slot phase of a playback,
+                                 and once after a disable at its last entry
+``top_twr:spy_disable_play``     the same in the tower build
 ===============================  ==========================================================  =====
 
 Planted test bugs

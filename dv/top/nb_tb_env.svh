@@ -130,8 +130,6 @@ class nb_env;
   longint                    spy_read_clear;
   bit                        spy_playing;
   longint                    play_clear;
-  longint                    play_loose_until;
-  longint                    spy_irq_loose_until;
   bit               [   3:0] spy_flags_now;
   bit               [   3:0] spy_flags_prev;
   longint                    spy_capture_change;
@@ -275,8 +273,6 @@ class nb_env;
     spy_read_clear = -1;
     spy_playing = 0;
     play_clear = 0;
-    play_loose_until = -1;
-    spy_irq_loose_until = -1;
     spy_flags_now = 0;
     spy_flags_prev = 0;
     spy_capture_change = -1;
@@ -788,7 +784,8 @@ class nb_env;
     if (!running || cycle < base) return;
     slot  = (cycle - base) / 4;
     start = commit.pending && !commit.copying && cycle >= commit.pending_from;
-    start = start && window_open(slot) && restart_slot < 0 && !play_active;
+    // a playback runs until SPY_STATUS.playing clears, which is a cycle after its last read
+    start = start && window_open(slot) && restart_slot < 0 && !play_active && !spy_playing;
     start = start && cycle - commit.epoch_change >= LatencySpec - 2;
     start = start && window_left(cycle) >= int'(num_rows) + 2;
     if (start) begin
@@ -1119,7 +1116,7 @@ class nb_env;
   endfunction
 
   // Entries not yet read are dropped, and every later slot is live. SPY_STATUS.playing clears in
-  // the next cycle, except at the end of the run, where it may take until the third.
+  // the next cycle, or in the second after the access cycle of a write that ends the run.
   function void play_end(string why, bit run_end);
     if (verbose)
       $display(
@@ -1128,12 +1125,8 @@ class nb_env;
     play_queue.delete();
     play_active = 0;
     play_end_cycle = cycle;
-    play_clear = cycle + 1;
+    play_clear = cycle + (run_end ? 2 : 1);
     spy_settle_until = cycle + 8;
-    if (run_end) begin
-      play_loose_until = cycle + 2;
-      spy_irq_loose_until = cycle + 4;
-    end
   endfunction
 
   function void spy_cause_later(int cause, longint at);
@@ -1169,7 +1162,7 @@ class nb_env;
     spy_flags_prev = spy_flags_now;
     spy_flags_now  = {spy_playing, spy_reading, spy_stopped, spy_capturing};
     // with only the spy causes enabled, irq_o follows them in every cycle
-    if (irq_watch && (int_enable & 8'h3F) == 0 && cycle > spy_irq_loose_until)
+    if (irq_watch && (int_enable & 8'h3F) == 0)
       check(bus.irq === (((cause_seen | spy_causes_due()) & int_enable) != 0), $sformatf(
             "irq_o %b, the spy causes 0x%02h with 0x%02h enabled give %b",
             bus.irq,
@@ -1183,7 +1176,6 @@ class nb_env;
   function void spy_status_read(nb_apb_txn txn);
     bit [3:0] mask;
     mask = 4'hF;
-    if (txn.done_cycle - 1 <= play_loose_until) mask[3] = 0;
     // capturing changes in the cycle after an arm, a stop or the errored event that stops it
     if (txn.done_cycle - 1 <= spy_capture_change + 1) mask[0] = 0;
     check((txn.rdata[3:0] & mask) == (spy_flags_prev & mask), $sformatf(
