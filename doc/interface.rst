@@ -856,16 +856,27 @@ skipped as usual.
 
 A playback ends early on ``SPY_CTRL.STOP`` or when the run stops
 (``CTRL.ENABLE`` cleared). Entries not yet handed to the link receivers
-are dropped, ``SPY_STATUS.playing`` clears (in the cycle after the access
-cycle of a ``STOP``) and ``SPY_DONE`` is raised as for a complete
-playback. Entries already handed over get their decisions.
-A ``STOP`` acts from the next read, as other commands do, so an entry
-handed over in its access cycle is replayed, and a ``STOP`` completing in
-slot phase 3 drops the entry read for the next slot, which reads a live
-record. After ``CTRL.ENABLE`` is cleared no slot is read, and
-``SPY_STATUS.playing`` is 0 at the latest from the third cycle after the
-access cycle of the write. A read whose setup phase falls in that cycle or
-later reads 0, because the status is sampled in the setup phase.
+are dropped, and entries already handed over get their decisions.
+``SPY_DONE`` is set once, one cycle after ``SPY_STATUS.playing`` clears,
+as for a complete playback. A ``STOP`` acts from the next read, as other
+commands do, so an entry handed over in its access cycle is replayed, and
+a ``STOP`` completing in slot phase 3 drops the entry read for the next
+slot, which reads a live record. ``playing`` clears in the cycle after the
+access cycle of the ``STOP``.
+
+After ``CTRL.ENABLE`` is cleared no slot is read. For a write whose access
+cycle is ``a``, ``SPY_STATUS.playing`` clears in cycle ``a + 2`` and
+``INT_CAUSE.SPY_DONE`` is set in cycle ``a + 3``, whatever the slot phase
+of ``a``. The spy sees the run stopped from cycle ``a + 1`` and ends the
+playback in that cycle, which is one cycle later than a ``STOP`` with the
+same access cycle. (When ``a`` is the read cycle of an entry that is not
+the last, that entry is replayed, a ``SPY_STATUS`` read whose setup phase
+is ``a + 1`` returns ``playing`` as 1, one whose setup phase is ``a + 2``
+returns 0, and ``irq_o`` rises in ``a + 3`` when ``SPY_DONE`` is
+enabled.) When the last entry is handed over in cycle ``a`` or earlier,
+the playback has already ended as a complete one, with ``playing`` clear
+in the cycle after that read, and clearing ``ENABLE`` sets no second
+``SPY_DONE``.
 
 Ranges
 ~~~~~~
@@ -962,7 +973,12 @@ Event read in the cycle ``EPOCH`` increments                evaluated by the old
 ``SPY_CTRL.STOP`` as the last entry is handed over          that entry is replayed and ``SPY_DONE``
                                                             is raised once
 ``CTRL.ENABLE`` cleared during a playback                   the playback ends, later entries are
-                                                            dropped and ``SPY_DONE`` is raised
+                                                            dropped, ``playing`` clears in the
+                                                            second cycle after the access cycle and
+                                                            ``SPY_DONE`` is set in the third
+``CTRL.ENABLE`` cleared as the last entry is handed over    that entry is replayed, the playback
+                                                            ends as a complete one and ``SPY_DONE``
+                                                            is set once
 Commit pending when a playback ends early                   the copy starts by the usual window
                                                             rules, as after a complete playback
 ``SPY_CTRL`` write with two or more commands                refused, ``STOP_ON_ERROR`` unchanged
