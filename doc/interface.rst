@@ -997,6 +997,14 @@ Commit pending when a playback ends early                   the copy starts by t
 Resync restart during a playback                            the playback goes on, one entry per
                                                             slot, with crossings from 0 after the
                                                             restart and the new window skipped
+``ARM`` or ``READ`` as a readout or playback ends           refused when it completes in the cycle
+                                                            of the last readout beat or of the
+                                                            handover of the last replayed entry, or
+                                                            in the cycle after, because its setup
+                                                            phase finds the readout or playback
+                                                            running. One completing in the second
+                                                            cycle after is judged with ``reading``
+                                                            and ``playing`` clear
 ``PLAY`` right after the write that clears ``CTRL.ENABLE``  refused, although ``STATUS.running``
                                                             still reads 1 in its setup phase
 ``MON_WINDOW`` write completing as a window starts          that window takes the old length, the

@@ -103,7 +103,9 @@ Bench                  What it checks
                        enters, mask, veto and default changed every cycle under
                        traffic, and a reset with records in the line
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
-                       saturation, registers
+                       saturation, registers, ``MON_WINDOW`` writes completing one
+                       cycle before, in and one cycle after a window start, with the
+                       snapshot cycles and counts of that window and the next
 ``unit/spy``           capture with and without wrap, stops with decisions in flight,
                        readout with backpressure, playback, refusals, reset, the
                        committed bit, including an ``ARM`` in the completion cycle,
@@ -114,7 +116,13 @@ Bench                  What it checks
                        in which ``stopped`` is set after each kind of stop, an
                        ``ARM`` in the drain and as ``stopped`` is set, the ring
                        start after a rearm, the cycles in which ``reading`` and
-                       ``playing`` clear, and a playback across crossing restarts
+                       ``playing`` clear, a playback across crossing restarts,
+                       commands held in setup for one to five cycles and answered
+                       after each of them, a setup held across the end of a drain,
+                       a readout, a playback or a stopped run, ``ARM`` and ``READ``
+                       completing in the cycle of the last readout beat or of the
+                       last replayed entry and in the two cycles after, and the end
+                       of the run in each slot phase of a playback
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,

@@ -133,6 +133,7 @@ module tb_mon
   int unsigned windows_started;
   int unsigned snapshots_seen;
   int unsigned boundary_events;
+  longint unsigned access_cycle;
 
   // stimulus knobs
   bit run_request;
@@ -307,6 +308,7 @@ module tb_mon
     reg_wdata = wdata;
     @(negedge clk);
     reg_req = 1'b1;
+    access_cycle = cycle;
     #0.5;
     rdata = reg_rdata;
     err   = reg_err;
@@ -524,6 +526,76 @@ module tb_mon
     drain();
   endtask
 
+  // A MON_WINDOW write whose access cycle is offset from a window start. The window that starts in
+  // or before the access cycle keeps the old length and the next one takes the new length.
+  task automatic window_write_at(int offset, int unsigned new_len);
+    longint unsigned orbit_cycles = OrbitLen * SlotCycles;
+    longint unsigned start;
+    longint unsigned next_start;
+    int unsigned old_len;
+    int unsigned met_len;
+    wait_snapshots(1);
+    wait_bus_idle();
+    old_len = m_window;
+    check(m_len == old_len, "current window of the written length");
+    start = last_window_cycle + m_len * orbit_cycles;
+    check(cycle + 4 < start + longint'(offset), "write planned in time");
+    wait (cycle == start + longint'(offset) - 1);
+    wr(AddrWindow, new_len);
+    check(access_cycle == start + longint'(offset), $sformatf(
+          "MON_WINDOW write in cycle %0d, planned %0d", access_cycle, start + longint'(offset)));
+    met_len = (offset < 0) ? new_len : old_len;
+    next_start = start + met_len * orbit_cycles;
+
+    // the window that ends at the start, then the window met by the write, then the next
+    wait_snapshots(1);
+    check(snap_cycle == start + DecisionDelay + 1, $sformatf(
+          "snapshot at cycle %0d, expected %0d for the window ending at the start",
+          snap_cycle,
+          start + DecisionDelay + 1
+          ));
+    check(last_window_cycle == start && m_len == met_len, $sformatf(
+          "model window from cycle %0d of %0d orbits, expected %0d of %0d",
+          last_window_cycle,
+          m_len,
+          start,
+          met_len
+          ));
+    wait_snapshots(1);
+    check(snap_cycle == next_start + DecisionDelay + 1, $sformatf(
+          "write %0d cycles from a window start: snapshot of the window at cycle %0d, expected %0d",
+          offset,
+          snap_cycle,
+          next_start + DecisionDelay + 1
+          ));
+    check(last_window_cycle == next_start && m_len == new_len, $sformatf(
+          "model window from cycle %0d of %0d orbits, expected %0d of %0d",
+          last_window_cycle,
+          m_len,
+          next_start,
+          new_len
+          ));
+    wait_snapshots(1);
+    check(snap_cycle == next_start + new_len * orbit_cycles + DecisionDelay + 1, $sformatf(
+          "write %0d cycles from a window start: snapshot of the next window at %0d, expected %0d",
+          offset,
+          snap_cycle,
+          next_start + new_len * orbit_cycles + DecisionDelay + 1
+          ));
+  endtask
+
+  task automatic test_window_meet();
+    set_traffic(80, 10, 10, 40, 50);
+    wr(AddrWindow, 2);
+    start_run();
+    window_write_at(0, 1);
+    window_write_at(-1, 3);
+    window_write_at(1, 1);
+    window_write_at(0, 2);
+    drain();
+    check(m_seq >= 12, $sformatf("%0d snapshots", m_seq));
+  endtask
+
   // bench shortcut: the live counters are loaded close to the top right after the window clears
   // them, because 2^32 events do not fit a simulation. The loaded counts keep the order that real
   // traffic gives them (pass, raw and errors no greater than events), which the unit asserts.
@@ -682,6 +754,7 @@ module tb_mon
       "restart": test_restart();
       "window_zero": test_window_zero();
       "window_change": test_window_change();
+      "window_meet": test_window_meet();
       "saturation": test_saturation();
       "registers": test_registers();
       "reset": test_reset();

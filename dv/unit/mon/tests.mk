@@ -8,3 +8,4 @@ UNIT_TESTS += unit/mon:window_change
 UNIT_TESTS += unit/mon:saturation
 UNIT_TESTS += unit/mon:registers
 UNIT_TESTS += unit/mon:reset
+UNIT_TESTS += unit/mon:window_meet

@@ -129,11 +129,18 @@ module tb_spy;
   int               acc_rdata;
   int               acc_cycle = -1;
   int               acc_setup_cycle = -1;
+  // a setup phase of a fixed length, whose answer is checked after every one of its cycles
+  int               acc_hold_cycles = 0;
+  int               acc_setup_count = 0;
+  int               held_refusals = 0;
   rng_t             bus_noise = new(32'h5EED_0002);
 
   // readout sink
   int               tready_percent = 100;
   int               tready_force = -1;
+  // cycles planned ahead, for events that fall inside a held access
+  int               tready_release = -1;
+  int               run_from = -1;
   logic      [63:0] expect_beats                   [$];
   bit               expect_last                    [$];
   bit               prev_wait = 1'b0;
@@ -202,6 +209,12 @@ module tb_spy;
 
   // inputs of cycle cur that do not depend on the outputs
   function automatic void drive_inputs();
+    if (cur == run_from) begin
+      run_plan   = 1'b1;
+      slot_base  = cur + 1;
+      slot_count = 0;
+      crossing   = 0;
+    end
     running = run_plan && rst_n;
     slot_start = running && ((cur - slot_base) % SlotCycles == 0);
     if (slot_start) begin
@@ -250,6 +263,7 @@ module tb_spy;
       reg_addr  = 12'(bus_noise.next());
       reg_wdata = bus_noise.next();
     end
+    if (cur == tready_release) tready_force = 1;
     tready = rng.below(100) < tready_percent;
     if (tready_force >= 0) tready = tready_force[0];
   endfunction
@@ -407,6 +421,7 @@ module tb_spy;
     end
     if (acc_pending) begin
       check_eq($sformatf("reg_err at %h", acc_addr), reg_err, acc_exp_err);
+      if (acc_hold_cycles > 0 && reg_err) held_refusals++;
       if (!acc_write) check_eq($sformatf("reg_rdata at %h", acc_addr), reg_rdata, acc_exp_rdata);
       acc_err   = reg_err;
       acc_rdata = reg_rdata;
@@ -423,9 +438,17 @@ module tb_spy;
     // the answer is judged by the state of the setup cycle
     if (acc_setup) begin
       int rdata;
+      // the answer registered in the last setup cycle is what a completion now would return
+      if (acc_hold_cycles > 0 && acc_setup_count > 0) begin
+        check_eq($sformatf("reg_err at %h after %0d setup cycles", acc_addr, acc_setup_count),
+                 reg_err, acc_exp_err);
+        if (reg_err) held_refusals++;
+      end
       acc_exp_err   = mdl.answer(acc_write, acc_addr, acc_data, running, cur, rdata);
       acc_exp_rdata = rdata;
-      if (!(acc_hold && acc_exp_err)) begin
+      acc_setup_count++;
+      if (acc_hold_cycles > 0 ? acc_setup_count >= acc_hold_cycles : !(acc_hold && acc_exp_err))
+      begin
         acc_setup       = 1'b0;
         acc_pending     = 1'b1;
         acc_setup_cycle = cur;
@@ -485,10 +508,11 @@ module tb_spy;
 
   task automatic access (bit write, int addr, int data = 0);
     acc_setup = 1'b1;
-    acc_hold  = 1'b0;
+    acc_hold = 1'b0;
+    acc_setup_count = 0;
     acc_write = write;
-    acc_addr  = addr;
-    acc_data  = data;
+    acc_addr = addr;
+    acc_data = data;
     step();
     step();
   endtask
@@ -496,12 +520,28 @@ module tb_spy;
   // an access whose setup cycle is the first one in which the model accepts it
   task automatic access_when_accepted(bit write, int addr, int data = 0);
     acc_setup = 1'b1;
-    acc_hold  = 1'b1;
+    acc_hold = 1'b1;
+    acc_setup_count = 0;
     acc_write = write;
-    acc_addr  = addr;
-    acc_data  = data;
+    acc_addr = addr;
+    acc_data = data;
     do step(); while (acc_setup);
     step();
+  endtask
+
+  // the bus held in setup for the given number of cycles, with the request in the cycle after
+  task automatic access_held(bit write, int addr, int data, int cycles);
+    acc_setup = 1'b1;
+    acc_hold = 1'b0;
+    acc_hold_cycles = cycles;
+    acc_setup_count = 0;
+    held_refusals = 0;
+    acc_write = write;
+    acc_addr = addr;
+    acc_data = data;
+    do step(); while (acc_setup);
+    step();
+    acc_hold_cycles = 0;
   endtask
 
   task automatic expect_refused(int addr, int data);
@@ -589,6 +629,9 @@ module tb_spy;
       "ring_restart": test_ring_restart();
       "status_end": test_status_end();
       "playback_restart": test_playback_restart();
+      "held_setup": test_held_setup();
+      "end_meet": test_end_meet();
+      "run_end_timing": test_run_end_timing();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

@@ -1007,3 +1007,248 @@ task automatic test_playback_restart();
   check_eq("done pulses", dones_seen, 1);
   check_eq("cancels", pb_cancels, 0);
 endtask
+
+// a refused command held in setup for one to five cycles is refused after every one of them
+task automatic held_refused(int command, string what);
+  for (int n = 1; n <= 5; n++) begin
+    access_held(1'b1, AddrCtrl, command, n);
+    check_eq($sformatf("%s, setup of %0d cycles: refusals", what, n), held_refusals, n);
+  end
+endtask
+
+// a command held in setup for four cycles, the last of them the given one
+task automatic held_at(int command, int last_setup, bit accepted, string what);
+  check_eq({what, ": planned in time"}, cur + 1 <= last_setup - 3, 1);
+  wait_setup_at(last_setup - 3);
+  access_held(1'b1, AddrCtrl, command, 4);
+  check_eq({what, ": last setup cycle"}, acc_setup_cycle, last_setup);
+  check_eq({what, ": accepted"}, acc_err, !accepted);
+  check_eq({what, ": refusals"}, held_refusals, accepted ? 3 : 4);
+endtask
+
+// the last beat of a two-entry readout held back and let go in a planned cycle, which is returned
+task automatic readout_held_end(output int last_beat);
+  int total;
+  access (1'b1, AddrStart, 0);
+  access (1'b1, AddrLen, 2);
+  access (1'b1, AddrCtrl, CtrlRead);
+  check_eq("read accepted", acc_err, 0);
+  total = beats_seen + 2 * BeatsPerEntry;
+  while (beats_seen < total - 1) step();
+  tready_force = 0;
+  run(2);
+  check_eq("last beat waiting", tvalid && mdl.reading, 1);
+  last_beat = cur + 8;
+  tready_release = last_beat;
+endtask
+
+// hand-over cycle of the last entry of a three-entry playback
+task automatic playback_end_cycle(output int last_entry);
+  start_play(0, 3);
+  while (pb_entries < 2) step();
+  last_entry = cur + SlotCycles;
+endtask
+
+task automatic readout_end_checked(int last_beat, string what);
+  check_eq({what, ": last beat cycle"}, mdl.reading_end, last_beat);
+  wait_readout();
+  tready_force   = -1;
+  tready_release = -1;
+endtask
+
+task automatic test_held_setup();
+  int due;
+  int last;
+  start_run();
+  error_percent = 0;
+
+  // nothing captured, then capturing
+  held_refused(CtrlRead, "READ with nothing captured");
+  held_refused(CtrlPlay, "PLAY with nothing captured");
+  held_refused(CtrlArm | CtrlStop, "ARM and STOP together");
+  access (1'b1, AddrCtrl, CtrlArm);
+  run_events(2);
+  held_refused(CtrlRead, "READ while capturing");
+  held_refused(CtrlPlay, "PLAY while capturing");
+  held_refused(CtrlStop | CtrlRead, "STOP and READ together");
+  run_events(70);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+
+  // reading, with the stream held
+  access (1'b1, AddrStart, 0);
+  access (1'b1, AddrLen, 4);
+  tready_force = 0;
+  access (1'b1, AddrCtrl, CtrlRead);
+  held_refused(CtrlArm, "ARM while reading");
+  held_refused(CtrlRead, "READ while reading");
+  held_refused(CtrlPlay, "PLAY while reading");
+  tready_force = -1;
+  wait_readout();
+
+  // playing
+  start_play(0, 60);
+  held_refused(CtrlArm, "ARM while playing");
+  held_refused(CtrlRead, "READ while playing");
+  held_refused(CtrlPlay, "PLAY while playing");
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_playback();
+
+  // the run stopped
+  run_plan = 1'b0;
+  run(2);
+  held_refused(CtrlPlay, "PLAY without a run");
+
+  // PLAY held across the run start, which shows in its last setup cycle or not
+  run_from = cur + 6;
+  held_at(CtrlPlay, run_from - 1, 1'b0, "PLAY held up to the cycle before the run starts");
+  check_eq("run started", running, 1);
+  run_plan = 1'b0;
+  run(4);
+  run_from = cur + 6;
+  held_at(CtrlPlay, run_from, 1'b1, "PLAY held into the cycle the run starts");
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_playback();
+  run_from = -1;
+
+  // READ held across the cycle stopped is set
+  access (1'b1, AddrLen, 1);
+  for (int k = 0; k < 2; k++) begin
+    access (1'b1, AddrCtrl, CtrlArm);
+    run_events(3);
+    access (1'b1, AddrCtrl, CtrlStop);
+    due = stop_due(acc_cycle);
+    held_at(CtrlRead, due - 1 + k, k == 1,
+            k == 0 ? "READ held up to the last drain cycle" : "READ held into the stopped cycle");
+    wait_readout();
+  end
+
+  // ARM held across the last readout beat
+  for (int k = 0; k < 2; k++) begin
+    readout_held_end(last);
+    held_at(CtrlArm, last + k, k == 1,
+            k == 0 ? "ARM held up to the last beat" : "ARM held past the last beat");
+    readout_end_checked(last, "ARM held across the last beat");
+  end
+  check_eq("capturing after the ARM", mdl.state, ModelRun);
+  run_events(8);
+  access (1'b1, AddrCtrl, CtrlStop);
+  wait_stopped();
+
+  // PLAY held across the hand-over of the last entry
+  for (int k = 0; k < 2; k++) begin
+    playback_end_cycle(last);
+    held_at(CtrlPlay, last + k, k == 1,
+            k == 0 ? "PLAY held up to the last entry" : "PLAY held past the last entry");
+    check_eq("last entry cycle", mdl.playing_end, last);
+    wait_playback();
+  end
+  check_eq("entries of the replayed range", pb_entries, 3);
+  check_eq("done pulses", dones_seen, 9);
+endtask
+
+// ARM and READ whose access cycle is the last readout beat, the last replayed entry, or just after
+task automatic end_command(int command, int offset, int last, string what);
+  int count;
+  count = mdl.count;
+  wait_access_at(last + offset);
+  access (1'b1, AddrCtrl, command);
+  check_eq({what, ": access cycle"}, acc_cycle, last + offset);
+  check_eq({what, ": refused"}, acc_err, offset < 2);
+  if (command == CtrlArm) begin
+    check_eq({what, ": state"}, mdl.state, offset < 2 ? ModelStopped : ModelRun);
+    check_eq({what, ": entries"}, mdl.count, offset < 2 ? count : 0);
+  end else begin
+    check_eq({what, ": readout started"}, mdl.reading, offset >= 2);
+  end
+  access (1'b0, AddrStatus);
+endtask
+
+task automatic test_end_meet();
+  int last;
+  string what;
+  start_run();
+  error_percent = 0;
+  capture(12);
+
+  for (int c = 0; c < 2; c++) begin
+    for (int offset = 0; offset < 3; offset++) begin
+      int command = c == 0 ? CtrlRead : CtrlArm;
+      what = $sformatf("%s completing %0d cycles after the last beat", c == 0 ? "READ" : "ARM",
+                       offset);
+      readout_held_end(last);
+      end_command(command, offset, last, what);
+      readout_end_checked(last, what);
+      if (mdl.state == ModelRun) begin
+        run_events(6);
+        access (1'b1, AddrCtrl, CtrlStop);
+        wait_stopped();
+      end
+      wait_readout();
+      access (1'b0, AddrStatus);
+      check_eq({what, ": status after"}, acc_rdata & 'hF, 2);
+    end
+  end
+
+  for (int c = 0; c < 2; c++) begin
+    for (int offset = 0; offset < 3; offset++) begin
+      int command = c == 0 ? CtrlRead : CtrlArm;
+      what = $sformatf("%s completing %0d cycles after the last entry", c == 0 ? "READ" : "ARM",
+                       offset);
+      playback_end_cycle(last);
+      end_command(command, offset, last, what);
+      check_eq({what, ": last entry cycle"}, mdl.playing_end, last);
+      check_eq({what, ": entries replayed"}, pb_entries, 3);
+      if (mdl.state == ModelRun) begin
+        run_events(6);
+        access (1'b1, AddrCtrl, CtrlStop);
+        wait_stopped();
+      end
+      wait_readout();
+      wait_playback();
+      access (1'b0, AddrStatus);
+      check_eq({what, ": status after"}, acc_rdata & 'hF, 2);
+    end
+  end
+  check_eq("done pulses", dones_seen, 6 + 2 + 6);
+endtask
+
+// The run ends in cycle a + 1 for a CTRL.ENABLE write with access cycle a, in each slot phase of a.
+// playing reads 1 in a + 1 and 0 from a + 2, where the done pulse is.
+task automatic test_run_end_timing();
+  int a;
+  start_run();
+  error_percent = 0;
+  capture(40);
+  for (int phase = 0; phase < SlotCycles; phase++) begin
+    start_play(0, 30);
+    while (pb_entries < 5) step();
+    while ((cur - slot_base) % SlotCycles != phase) step();
+    a = cur;
+    run_plan = 1'b0;
+    step();
+    check_eq($sformatf("phase %0d: run ended in a + 1", phase), running, 0);
+    check_eq($sformatf("phase %0d: playing in a + 1", phase), playing, 1);
+    check_eq($sformatf("phase %0d: done in a + 1", phase), done, 0);
+    step();
+    check_eq($sformatf("phase %0d: playing in a + 2", phase), playing, 0);
+    check_eq($sformatf("phase %0d: done in a + 2", phase), done, 1);
+    check_eq($sformatf("phase %0d: entries replayed", phase), pb_entries, 5);
+    wait_playback();
+    restart_run();
+  end
+
+  // the last entry handed over in a ends the playback there, with one done pulse
+  start_play(0, 3);
+  while (pb_entries < 3) step();
+  a = cur;
+  run_plan = 1'b0;
+  step();
+  check_eq("last entry in a: playing in a + 1", playing, 0);
+  check_eq("last entry in a: done in a + 1", done, 1);
+  step();
+  check_eq("last entry in a: done in a + 2", done, 0);
+  wait_playback();
+  check_eq("cancels", pb_cancels, 4);
+  check_eq("done pulses", dones_seen, 5);
+endtask

@@ -17,3 +17,6 @@ UNIT_TESTS += unit/spy:arm_in_drain
 UNIT_TESTS += unit/spy:ring_restart
 UNIT_TESTS += unit/spy:status_end
 UNIT_TESTS += unit/spy:playback_restart
+UNIT_TESTS += unit/spy:held_setup
+UNIT_TESTS += unit/spy:end_meet
+UNIT_TESTS += unit/spy:run_end_timing
