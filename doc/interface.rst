@@ -598,6 +598,10 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
+The setup phase lasts exactly one cycle, as APB4 requires. A request held
+in the setup phase for more than one cycle is outside this specification,
+because the block passes a register-port request to the monitor and the
+spy once per setup cycle.
 ``prdata`` and ``pslverr`` come from flops through a mux whose select is
 registered, so no APB input reaches them in the same cycle, and they are
 0 outside the completion cycle. A read sees every earlier
