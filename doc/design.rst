@@ -98,14 +98,16 @@ that a record ending in the cycle of the run-start resync is discarded
 like the records before it. The beat-3 phase register takes the grid
 valid bit of its own cycle.
 
-The status clear leaves ``nb_csr`` from a register and reaches the sticky
-bits one cycle after its access. The flags set in the access cycle are
-held for that cycle and excluded from the clear, which gives the result
-of a clear in the access cycle itself. The link unit exports the register
-of those held flags, and ``nb_csr`` leaves them out of the clear that it
-applies to a read in the following cycle, so that the read returns what
-the link keeps. The ``LINK_ERROR`` pulse compares the new flags with the
-sticky bits after the clear.
+``nb_csr`` decodes a ``LINK_STATUS`` write in its setup phase and
+registers the bits written as 1, so the clear reaches the link unit from a
+flop in the access cycle of the write, and no APB input reaches the link
+unit in that cycle. The link unit applies the clear and the flags set in
+the same cycle together. The sticky bits kept are those held less the
+clear, the new sticky bits are those kept plus the flags set, and a flag
+set that was not kept raises the ``LINK_ERROR`` pulse in the next cycle.
+A flag set in the access cycle therefore stays set and counts as new,
+and a read set up in the next cycle finds the sticky bits of the link
+unit already cleared, so ``nb_csr`` returns them unchanged.
 
 Pipeline and latency
 --------------------

@@ -19,13 +19,16 @@ against 128 trees.
 The reset retiming, the scan test mode and the registered register answers
 of each unit were reviewed in the same way, by one reviewer given the
 requirements, the changed specification and design documents and the RTL
-of those parts. The last five rows are its findings. It showed no fault
-for a reset in mid-traffic or mid-copy, a reset during an APB access, an
-access in the first cycle after reset, back-to-back transfers, a write
-followed at once by a read of the same register, refusals whose condition
-changes between setup and access, spy commands meeting a status change,
-``test_mode_i`` changing while reset is asserted, or the release of units
-laid out separately.
+of those parts. The five rows before the last are its findings. It
+showed no fault for a reset in mid-traffic or mid-copy, a reset during an
+APB access, an access in the first cycle after reset, back-to-back
+transfers, a write followed at once by a read of the same register,
+refusals whose condition changes between setup and access, spy commands
+meeting a status change, ``test_mode_i`` changing while reset is asserted,
+or the release of units laid out separately.
+
+The last row is a fault of the link status clear found in the RTL after
+those reviews.
 
 .. list-table::
    :header-rows: 1
@@ -115,3 +118,7 @@ laid out separately.
      - low
      - The specification states that the window starting in the access cycle takes the old length.
      - no test places the write on that cycle (listed in the known issues)
+   * - A link flag already set is set again in the access cycle of the ``LINK_STATUS`` write that clears it. The flag stays set, but ``INT_CAUSE.LINK_ERROR`` does not rise, because the clear reached the link one cycle later and the flag did not count as new. Software that clears the flag and then the cause gets no interrupt for that error.
+     - medium
+     - ``nb_csr`` registers the clear in the setup phase and drives it in the access cycle, and the link unit applies the clear and the flags of that cycle together, so a flag set in the access cycle counts as set while clear. This replaces the held flags of the ``LINK_STATUS`` read row above.
+     - ``unit/lnk:status_clear_set``, ``unit/lnk:status_clear_cycle``, ``unit/csr:clear_set_cycles``, ``unit/csr_twr:clear_set_cycles``, ``unit/csr:clear_meets_set``, ``top:status_clear_read``, ``top_twr:status_clear_read``

@@ -715,11 +715,19 @@ Bits        Access  Meaning
 13:12       RO      locked lead
 ==========  ======  ==================================================
 
-The sticky bits are set when a record with that flag is written or
-dropped, or when the read flags it. A flag set in the access cycle of the
-write that clears it stays set. The beat-3 phase is that of the last beat
-numbered 3 after the cycle ``t`` of the run-start resync. Until the first
-such beat of a run it keeps its previous value, which is 0 after reset.
+A sticky bit is set in the cycle after a record with that flag ends,
+which is the cycle in which the record is written or dropped, and in the
+read cycle that flags a record. A bit set or cleared in cycle ``c`` reads
+its new value from cycle ``c + 1``. A write clears the bits written as 1
+in its access cycle ``A``. A bit that is set in ``A`` as well stays set,
+whether it was set before or not. A bit set in ``A - 1`` is cleared by the
+write, and a bit set in ``A + 1`` is set again after the clear. A
+``LINK_STATUS`` read returns the bits of its setup phase, so a read set up
+in ``A + 1`` shows a bit set in ``A`` and none of the bits cleared.
+
+The beat-3 phase is that of the last beat numbered 3 after the cycle
+``t`` of the run-start resync. Until the first such beat of a run it keeps
+its previous value, which is 0 after reset.
 ``LINK_ERRORS`` counts each flagged or dropped record once, even when the
 read flags it again. It stops at 65535 and only a reset clears it, so
 clearing the status bits leaves it as it is.
@@ -735,8 +743,7 @@ Bit   Cause            Set when
 0     COMMIT_DONE      a commit copy finished
 1     COMMIT_ABORT     a quiet window ended with a commit pending and
                        its last row not written
-2     LINK_ERROR       any link status bit 0 to 4 became set, in the
-                       cycle after the bit
+2     LINK_ERROR       a link status bit 0 to 4 was set while clear
 3     EVENT_ERROR      an errored live event was read
 4     RESYNC           a restart (or the run start) took effect
 5     MON_SNAPSHOT     a monitor window ended and its snapshot is ready
@@ -746,7 +753,23 @@ Bit   Cause            Set when
                        was ended early
 ====  ===============  ===============================================
 
-A cause that is set in the same cycle as its W1C clear stays set.
+A cause set in cycle ``c`` reads 1 from cycle ``c + 1``, and ``irq_o``
+rises in that cycle when the cause is enabled. A cause that is set in the
+same cycle as its W1C clear stays set. This holds for every cause.
+
+``LINK_ERROR`` is set in the cycle after a cycle in which a sticky bit 0
+to 4 of any link is set while it is clear. A set in the access cycle of a
+write that clears the bit counts as a set while clear, because the write
+clears the bit first. For a ``LINK_STATUS`` write with access cycle ``A``:
+
+* a set in ``A - 1`` of a bit already set raises nothing new, and the
+  write then clears the bit;
+* a set in ``A`` leaves the bit set and raises ``LINK_ERROR`` in ``A + 1``;
+* a set in ``A + 1`` finds the bit clear and raises ``LINK_ERROR`` in
+  ``A + 2``.
+
+The cause follows every new set by one cycle, so an error that arrives
+while software clears its flag still raises it.
 
 Monitors
 --------
@@ -987,4 +1010,12 @@ Resync restart during a playback                            the playback goes on
                                                             new one applies from the next window
 ``LINK_STATUS`` read set up right after a clear             shows a flag set in the access cycle of
                                                             the clear, and not the flags cleared
+``LINK_STATUS`` clear in ``A``, flag set in ``A - 1``       the flag is cleared, and ``LINK_ERROR``
+                                                            is raised in ``A`` only if the flag was
+                                                            clear before
+``LINK_STATUS`` clear in ``A``, flag set in ``A``           the flag stays set and ``LINK_ERROR``
+                                                            is raised in ``A + 1``, also when the
+                                                            flag was set before
+``LINK_STATUS`` clear in ``A``, flag set in ``A + 1``       the flag is set again and ``LINK_ERROR``
+                                                            is raised in ``A + 2``
 ==========================================================  ========================================

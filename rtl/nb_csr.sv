@@ -66,7 +66,6 @@ module nb_csr
     input  logic                                                    evt_read_i,
     input  logic                                                    event_error_i,
     input  link_status_t [        NumLinks-1:0]                     link_status_i,
-    input  link_flags_t  [        NumLinks-1:0]                     link_set_prev_i,
     input  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors_i,
     input  logic                                                    link_error_i,
     output logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear_o,
@@ -200,10 +199,12 @@ module nb_csr
   // requests to other units, decoded one cycle ahead and registered
   logic access_next;
   logic ctrl_write_next;
+  logic status_write_next;
   logic sw_resync_q;
   logic commit_req_q;
   logic mon_req_q;
   logic spy_req_q;
+  logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear_q;
 
   // answer of the first access cycle, registered in the setup phase
   logic [WordWidth-1:0] rdata_q;
@@ -215,7 +216,6 @@ module nb_csr
   // pulses
   logic [NumAlgos-1:0] prescale_clear_q;
   logic counter_clear_q;
-  logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear_q;
 
   // access decode
   reg_e reg_sel;
@@ -348,19 +348,26 @@ module nb_csr
   // that first access cycle, in which every access but a MODEL_DATA read completes.
   assign access_next = apb_psel_i && !(active_q && apb_penable_i);
   assign ctrl_write_next = access_next && apb_pwrite_i && (reg_sel == RegCtrl);
+  assign status_write_next = access_next && apb_pwrite_i && (reg_sel == RegLinkStatus);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sw_resync_q  <= 1'b0;
-      commit_req_q <= 1'b0;
-      mon_req_q    <= 1'b0;
-      spy_req_q    <= 1'b0;
+      sw_resync_q    <= 1'b0;
+      commit_req_q   <= 1'b0;
+      mon_req_q      <= 1'b0;
+      spy_req_q      <= 1'b0;
+      status_clear_q <= '0;
     end else begin
       // a resync written with ENABLE clear is dropped with the run
       sw_resync_q  <= ctrl_write_next && ctrl_wdata.enable && ctrl_wdata.resync;
       commit_req_q <= ctrl_write_next && ctrl_wdata.commit;
       mon_req_q    <= access_next && (reg_sel == RegMon);
       spy_req_q    <= access_next && (reg_sel == RegSpy);
+      // the link applies the clear in the access cycle, together with the flags set in it
+      status_clear_q <= '0;
+      if (status_write_next) begin
+        status_clear_q[link_index] <= link_status_wdata.sticky;
+      end
     end
   end
 
@@ -396,15 +403,6 @@ module nb_csr
   ctrl_reg_t ctrl_read;
   status_reg_t status_read;
   link_status_reg_t link_status_read;
-  link_flags_t [NumLinks-1:0] sticky_view;
-
-  // A clear still on its way to the link is applied here already, except to the flags that the
-  // link set in the access cycle of the clear, because the link keeps those.
-  always_comb begin
-    for (int unsigned l = 0; l < NumLinks; l++) begin
-      sticky_view[l] = link_status_i[l].sticky & ~(status_clear_q[l] & ~link_set_prev_i[l]);
-    end
-  end
 
   always_comb begin
     id_read = '0;
@@ -429,7 +427,7 @@ module nb_csr
     status_read.epoch = epoch_i;
 
     link_status_read = '0;
-    link_status_read.sticky = sticky_view[link_index];
+    link_status_read.sticky = link_status_i[link_index].sticky;
     link_status_read.beat3_phase = link_status_i[link_index].beat3_phase;
     link_status_read.locked = link_status_i[link_index].locked;
     link_status_read.lead = link_status_i[link_index].lead;
@@ -598,16 +596,11 @@ module nb_csr
     if (!rst_ni) begin
       prescale_q       <= '0;
       prescale_clear_q <= '0;
-      status_clear_q   <= '0;
     end else begin
       prescale_clear_q <= '0;
-      status_clear_q   <= '0;
       if (wr && (reg_sel == RegPrescale)) begin
         prescale_q[algo_index]       <= apb_pwdata_i[PrescaleWidth-1:0];
         prescale_clear_q[algo_index] <= 1'b1;
-      end
-      if (wr && (reg_sel == RegLinkStatus)) begin
-        status_clear_q[link_index] <= link_status_wdata.sticky;
       end
     end
   end
@@ -725,12 +718,11 @@ module nb_csr
   `NB_ASSERT(spy_refused_read_is_zero,
              spy_req_q && !apb_pwrite_i && spy_err_i |-> spy_rdata_i == '0)
   `NB_ASSERT_ONEHOT0(prescale_clear_one_hot, prescale_clear_q)
-  // the sticky bits that a read sees are those the link holds one cycle later, apart from flags
-  // the link sets in between
-  for (genvar l = 0; l < NumLinks; l++) begin : g_sticky_check
-    `NB_ASSERT(
-        sticky_view_kept,
-        $past(rst_ni) |-> link_status_i[l].sticky == ($past(sticky_view[l]) | link_set_prev_i[l]))
+  // the status clear is that of the LINK_STATUS write completing in its cycle
+  for (genvar l = 0; l < NumLinks; l++) begin : g_clear_check
+    `NB_ASSERT(status_clear_in_completion,
+               status_clear_o[l] == ((wr && (reg_sel == RegLinkStatus) && (int'(link_index) == l))
+               ? link_status_wdata.sticky : '0))
   end
   `NB_ASSERT_KNOWN(apb_ready_known, apb_pready_o)
   `NB_ASSERT_KNOWN(apb_error_known, apb_pslverr_o)

@@ -45,7 +45,6 @@ module nb_lnk
     // status
     output link_status_t [     NumLinks-1:0]                     status_o,
     input  logic         [     NumLinks-1:0][LinkStickyBits-1:0] status_clear_i,
-    output link_flags_t  [     NumLinks-1:0]                     status_set_prev_o,
     output logic         [     NumLinks-1:0][LinkCountWidth-1:0] err_count_o,
     output logic                                                 link_error_o,
     output logic                                                 event_error_o
@@ -85,7 +84,6 @@ module nb_lnk
   link_flags_t [ NumLinks-1:0]                     sticky_q;
   link_flags_t [ NumLinks-1:0]                     sticky_d;
   link_flags_t [ NumLinks-1:0]                     sticky_kept;
-  link_flags_t [ NumLinks-1:0]                     set_prev_q;
   logic        [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
   logic        [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
   logic                                            link_error_q;
@@ -288,12 +286,12 @@ module nb_lnk
   assign event_error_o = event_error_q;
 
   // sticky status and error counters
-  // The clear comes one cycle after its register access. A flag set in the access cycle is
-  // kept, because a flag set in the cycle of its clear stays set.
+  // The clear arrives in the access cycle of its register write. A flag set in that cycle stays
+  // set and counts as newly set, so its LINK_ERROR is not lost to the clear.
   always_comb begin
     newly_set = 1'b0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      sticky_kept[l] = sticky_q[l] & ~(status_clear_i[l] & ~set_prev_q[l]);
+      sticky_kept[l] = sticky_q[l] & ~status_clear_i[l];
       sticky_d[l] = sticky_kept[l] | status_set[l];
       newly_set |= (status_set[l] & ~sticky_kept[l]) != '0;
       count_sum[l] = {1'b0, count_q[l]} + (LinkCountWidth + 1)'(count_inc[l]);
@@ -303,12 +301,10 @@ module nb_lnk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_q     <= '0;
-      set_prev_q   <= '0;
       count_q      <= '0;
       link_error_q <= 1'b0;
     end else begin
       sticky_q     <= sticky_d;
-      set_prev_q   <= status_set;
       link_error_q <= newly_set;
       for (int unsigned l = 0; l < NumLinks; l++) begin
         count_q[l] <= (count_sum[l] > CountMax) ? CountMax[LinkCountWidth-1:0]
@@ -318,7 +314,6 @@ module nb_lnk
   end
 
   assign link_error_o = link_error_q;
-  assign status_set_prev_o = set_prev_q;
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_status
     always_comb begin
@@ -362,5 +357,17 @@ module nb_lnk
   `NB_ASSERT(error_only_live, event_error_o |-> !evt_tag_o.playback)
   `NB_ASSERT(playback_entry_known, replay_now |-> !$isunknown({pb_payload_i, pb_cause_i,
                                                                pb_link_err_i}))
+
+  // sticky bits against their clear
+  for (genvar l = 0; l < NumLinks; l++) begin : g_sticky_check
+    `NB_ASSERT(set_survives_clear,
+               status_set[l] != '0 |=> (sticky_q[l] & $past(status_set[l])) == $past(status_set[l]))
+    `NB_ASSERT(
+        clear_applied,
+        status_clear_i[l] != '0 |=> (sticky_q[l] & $past(status_clear_i[l] & ~status_set[l])) == '0)
+    `NB_ASSERT(set_in_clear_is_new,
+               (status_set[l] & sticky_q[l] & status_clear_i[l]) != '0 |=> link_error_o)
+    `NB_COVER(cover_set_in_clear, (status_set[l] & sticky_q[l] & status_clear_i[l]) != '0)
+  end
 
 endmodule

@@ -61,7 +61,7 @@ module tb_csr
   link_status_t [NumLinks-1:0] link_fields = '0;
   link_flags_t [NumLinks-1:0] link_sticky = '0;
   link_flags_t [NumLinks-1:0] link_set = '0;
-  link_flags_t [NumLinks-1:0] link_set_prev = '0;
+  logic link_new = 1'b0;
   logic [NumLinks-1:0][15:0] link_errors = '0;
 
   // model store
@@ -170,9 +170,8 @@ module tb_csr
       .evt_read_i         (evt_read),
       .event_error_i      (event_error),
       .link_status_i      (link_status),
-      .link_set_prev_i    (link_set_prev),
       .link_errors_i      (link_errors),
-      .link_error_i       (link_error),
+      .link_error_i       (link_error || link_new),
       .status_clear_o     (status_clear),
       .epoch_i            (epoch),
       .model_valid_i      (model_valid),
@@ -192,13 +191,18 @@ module tb_csr
       .spy_done_i         (1'b0)
   );
 
-  // Sticky bits as the link unit keeps them. The clear pulse arrives one cycle after the access
-  // cycle of its write, and the flags set in that access cycle are excluded from it.
+  // Sticky bits and LINK_ERROR as the interface rule gives them for the link unit. The clear
+  // comes in the access cycle of its write, and a flag set in that cycle stays set and is new.
   always @(posedge clk) begin
+    logic any_new;
+    any_new = 1'b0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      link_sticky[l]   <= (link_sticky[l] & ~(status_clear[l] & ~link_set_prev[l])) | link_set[l];
-      link_set_prev[l] <= link_set[l];
+      link_flags_t kept;
+      kept = link_sticky[l] & ~status_clear[l];
+      any_new |= (link_set[l] & ~kept) != '0;
+      link_sticky[l] <= kept | link_set[l];
     end
+    link_new <= rst_n && any_new;
   end
 
   always_comb begin
@@ -438,6 +442,121 @@ module tb_csr
             "link %0d: read after the clear 0x%08x, 0x8 expected", l, rdata));
       wr('h080 + 4 * l, 32'h08);
       rd('h080 + 4 * l, 32'h0);
+    end
+  endtask
+
+  // irq and the status clear as they stand in each cycle
+  logic irq_seen[longint];
+  link_flags_t clear_seen[longint][NumLinks];
+  always @(negedge clk) begin
+    irq_seen[cycle] = irq;
+    for (int unsigned l = 0; l < NumLinks; l++) clear_seen[cycle][l] = status_clear[l];
+  end
+
+  // Outcome of a flag set in cycle A + offset of the write that clears it, with only
+  // INT_CAUSE.LINK_ERROR enabled. A flag set in A - 1 is cleared by the write, one set in A stays
+  // and one set in A + 1 finds it clear. LINK_ERROR is raised when the set finds the flag clear,
+  // and the interrupt follows two cycles after the set.
+  function automatic void clear_outcome(bit was_set, int offset, output bit set_after,
+                                        output bit read_after, output int irq_from);
+    set_after  = offset >= 0;
+    read_after = offset == 0;
+    irq_from   = (offset < 0 && was_set) ? -1 : offset + 2;
+  endfunction
+
+  // One LINK_STATUS write of flag on link, a read of the same link set up right after it, and
+  // the link setting flag in cycle A + offset, where A is the access cycle of the write.
+  task automatic clear_set_case(int unsigned link, link_flags_t flag, bit was_set, int offset);
+    string what;
+    logic [31:0] rdata;
+    longint access;
+    bit set_after, read_after;
+    int irq_from;
+    string state;
+    state = "clear";
+    if (was_set) state = "set";
+    what = $sformatf(
+        "link %0d flag 0x%02x %0s before, set in A%0s%0d",
+        link,
+        flag,
+        state,
+        offset < 0 ? "" : "+",
+        offset
+    );
+    clear_outcome(was_set, offset, set_after, read_after, irq_from);
+
+    // start state, with the cause of the first set cleared
+    wr('h080 + 4 * link, 32'h1F);
+    if (was_set) link_flag(link, flag);
+    tick(2);
+    wr('h040, 32'hFF);
+    tick();
+    rd('h080 + 4 * link, was_set ? 32'(flag) : 32'h0);
+    check(!irq, {what, ": no interrupt before the clear"});
+
+    fork
+      begin
+        psel = 1;
+        penable = 0;
+        pwrite = 1;
+        paddr = 12'('h080 + 4 * link);
+        pwdata = 32'(flag);
+        pstrb = 4'hF;
+        tick();
+        access  = cycle;
+        penable = 1;
+        @(posedge clk);
+        check(pready && !pslverr, {what, ": write completes in its first access cycle"});
+        @(negedge clk);
+        penable = 0;
+        pwrite  = 0;
+        pwdata  = '0;
+        pstrb   = '0;
+        tick();
+        penable = 1;
+        @(posedge clk);
+        check(pready && !pslverr, {what, ": read completes in its first access cycle"});
+        rdata = prdata;
+        @(negedge clk);
+        psel = 0;
+        penable = 0;
+      end
+      begin
+        repeat (offset + 1) tick();
+        link_set[link] = flag;
+        tick();
+        link_set[link] = '0;
+      end
+    join
+    tick(6);
+
+    check(rdata == (read_after ? 32'(flag) : 32'h0), $sformatf(
+          "%s: LINK_STATUS read right after the clear 0x%08x", what, rdata));
+    rd('h080 + 4 * link, set_after ? 32'(flag) : 32'h0);
+    for (int k = -1; k <= 1; k++) begin
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        check(clear_seen[access+k][l] == ((k == 0 && l == link) ? flag : '0), $sformatf(
+              "%s: status clear of link %0d in A%0s%0d", what, l, k < 0 ? "" : "+", k));
+      end
+    end
+    for (int k = -1; k <= 6; k++) begin
+      check(irq_seen[access+k] == (irq_from >= 0 && k >= irq_from), $sformatf(
+            "%s: irq %0b in A%0s%0d", what, irq_seen[access+k], k < 0 ? "" : "+", k));
+    end
+    rd('h040, (irq_from >= 0) ? 32'h4 : 32'h0);
+    wr('h040, 32'hFF);
+  endtask
+
+  // a flag set one cycle before, in and one cycle after the access cycle of its clear, with the
+  // flag set or clear before
+  task automatic test_clear_set_cycles();
+    link_flags_t flags[5] = '{5'h01, 5'h02, 5'h04, 5'h08, 5'h10};
+    wr('h044, 32'h4);
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        clear_set_case(l, flags[(int'(l)+offset+1)%5], 1'b0, offset);
+        clear_set_case(l, flags[(int'(l)+offset+2)%5], 1'b1, offset);
+      end
     end
   endtask
 
@@ -809,16 +928,21 @@ module tb_csr
     link_errors[NumLinks-1] = 16'h99;
     rd('h080 + 4 * (NumLinks - 1), 32'h2708);
     rd('h090 + 4 * (NumLinks - 1), 32'h99);
+    // the clear pulse is high in the access cycle only
     fork
       wr('h080 + 4 * (NumLinks - 1), 32'h8);
       begin
-        @(posedge clk);
+        #0.1;
+        check(status_clear == '0, "no status clear in the setup phase");
         @(posedge clk);
         #0.1;
         check(status_clear[NumLinks-1] == 5'h8, "status clear pulse");
         for (int l = 0; l < NumLinks - 1; l++) begin
           check(status_clear[l] == 0, "other links not cleared");
         end
+        @(posedge clk);
+        #0.1;
+        check(status_clear == '0, "status clear is a pulse");
       end
     join
     tick();
@@ -1099,6 +1223,7 @@ module tb_csr
       "feature_regs": test_feature_regs();
       "read_timing": test_read_timing();
       "clear_meets_set": test_clear_meets_set();
+      "clear_set_cycles": test_clear_set_cycles();
       "first_cycle": test_first_cycle();
       "reset_access": test_reset_access();
       default: begin

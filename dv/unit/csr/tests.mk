@@ -11,3 +11,4 @@ UNIT_TESTS += unit/csr:resync_delay
 UNIT_TESTS += unit/csr:feature_regs
 UNIT_TESTS += unit/csr:read_timing
 UNIT_TESTS += unit/csr:clear_meets_set
+UNIT_TESTS += unit/csr:clear_set_cycles

@@ -11,3 +11,4 @@ UNIT_TESTS += unit/csr_twr:resync_delay
 UNIT_TESTS += unit/csr_twr:feature_regs
 UNIT_TESTS += unit/csr_twr:read_timing
 UNIT_TESTS += unit/csr_twr:clear_meets_set
+UNIT_TESTS += unit/csr_twr:clear_set_cycles

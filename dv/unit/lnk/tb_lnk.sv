@@ -47,7 +47,6 @@ module tb_lnk;
   logic                                                    evt_read;
   link_status_t [        NumLinks-1:0]                     status;
   logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear = '0;
-  link_flags_t  [        NumLinks-1:0]                     status_set_prev;
   logic         [        NumLinks-1:0][LinkCountWidth-1:0] err_count;
   logic                                                    link_error;
   logic                                                    event_error;
@@ -124,7 +123,6 @@ module tb_lnk;
       .evt_live_o       (evt_live),
       .status_o         (status),
       .status_clear_i   (status_clear),
-      .status_set_prev_o(status_set_prev),
       .err_count_o      (err_count),
       .link_error_o     (link_error),
       .event_error_o    (event_error)
@@ -151,6 +149,8 @@ module tb_lnk;
   bit [4:0] status_bits              [NumLinks];
   int       status_errors            [NumLinks];
   bit       saturated_seen           [NumLinks];
+  bit [4:0] sticky_seen              [NumLinks][int];
+  bit       link_error_seen          [int];
 
   function automatic void fail(string msg);
     errors++;
@@ -171,6 +171,8 @@ module tb_lnk;
   // outputs of cycle cur, before the inputs of cycle cur change
   function automatic void check_outputs();
     if (rst_n == 1'b0) return;
+    link_error_seen[cur] = link_error;
+    for (int l = 0; l < NumLinks; l++) sticky_seen[l][cur] = status[l].sticky;
 
     // event record
     if (mdl.events.exists(cur)) begin
@@ -249,10 +251,10 @@ module tb_lnk;
     quiet_start = crossing_t'(seg.quiet_start);
     quiet_len = OrbitLenWidth'(seg.quiet_len);
     link_en = seg.link_en;
-    // a planned clear reaches the unit one cycle after its register access, as from the csr
+    // a planned clear reaches the unit in the access cycle of its register write, as from the csr
     for (int l = 0; l < NumLinks; l++) begin
-      if (seg.clear_at[l].exists(cur - 1)) status_clear[l] = seg.clear_at[l][cur-1];
-      else if (seg.clear_at[l].exists(cur - 2)) status_clear[l] = '0;
+      if (seg.clear_at[l].exists(cur)) status_clear[l] = seg.clear_at[l][cur];
+      else if (seg.clear_at[l].exists(cur - 1)) status_clear[l] = '0;
     end
     pb_active = pb_active_plan.exists(cur);
     pb_valid = pb_plan.exists(cur);
@@ -310,6 +312,8 @@ module tb_lnk;
   task automatic run_segment();
     pulses_seen = 0;
     events_seen = 0;
+    link_error_seen.delete();
+    foreach (sticky_seen[l]) sticky_seen[l].delete();
     foreach (status_next[l]) begin
       status_next[l] = 0;
       status_bits[l] = '0;
@@ -338,8 +342,6 @@ module tb_lnk;
     end
     checks++;
     if (expected_events == 0) fail("segment expected no events");
-    checks++;
-    if (mdl.clear_unplaced) fail("scenario: a status clear the model cannot place");
     check_eq("events seen", events_seen, expected_events);
     check_eq("link_error pulses", pulses_seen, mdl.pulse_cycles.num());
     // a reset at the end clears the status, so it is only compared after a disable
@@ -410,6 +412,7 @@ module tb_lnk;
       "run_start_end": test_run_start_end();
       "run_start_beat3": test_run_start_beat3();
       "status_clear_cycle": test_status_clear_cycle();
+      "status_clear_set": test_status_clear_set();
       default: begin
         $display("TEST FAILED");
         $fatal(1, "unknown test %s", test_name);

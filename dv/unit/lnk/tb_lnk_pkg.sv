@@ -112,9 +112,6 @@ package tb_lnk_pkg;
     int            lead          [NumLinks];
     int            beat3_phase   [NumLinks];
     int            errored;
-    // a clear in a cycle where the model cannot place it, see run
-    bit            clear_unplaced;
-    bit      [4:0] clear_before  [NumLinks];
 
     function bit model_ok_at(segment seg, int cycle);
       return seg.model_ok_random ? ((mix32(cycle) & 7) != 0) : 1'b1;
@@ -191,7 +188,6 @@ package tb_lnk_pkg;
       first_slot = 0;
       for (int l = 0; l < NumLinks; l++) begin
         status_points[l].delete();
-        clear_unplaced = 1'b0;
         sticky[l] = '0;
         count[l] = 0;
         locked[l] = 1'b0;
@@ -205,16 +201,6 @@ package tb_lnk_pkg;
       for (int c = seg.enable_at; c <= seg.end_at; c++) begin
         bit enable;
         enable = c < seg.end_at;
-        // A clear in cycle W removes the flags set before W and keeps those of W. It goes into
-        // the model after step W - 1, which keeps the flags dated after its own cycle. The unit
-        // applies it one cycle after W, so the bits it removes still show up to cycle W + 1.
-        for (int l = 0; l < NumLinks; l++) begin
-          if (seg.clear_at[l].exists(c + 1)) begin
-            if (seg.clear_at[l].exists(c)) clear_unplaced = 1'b1;
-            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
-            clear_before[l] = 5'(bits);
-          end
-        end
         for (int l = 0; l < NumLinks && with_beats; l++) begin
           if (seg.beats[l].exists(c)) begin
             beat_t b;
@@ -264,25 +250,23 @@ package tb_lnk_pkg;
           point.cycle = int'(change_cycle);
           point.sticky = 5'(bits);
           point.errors = errors;
-          if (seg.clear_at[link].exists(c + 1)) point.sticky |= clear_before[link];
-          if (seg.clear_at[link].exists(c) && change_cycle == c) begin
-            point.sticky |= clear_before[link];
-          end
           status_points[link].push_back(point);
         end
+        // A clear in cycle W removes the flags set before W and keeps those of W, and the unit
+        // shows the result from W + 1. It goes into the model after step W - 1, which keeps the
+        // flags dated after its own cycle, that is the flags that a record written in W sets.
+        // The model takes such a flag as new only when it was clear before, but the clear of its
+        // cycle comes first, so a flag that survives the clear is new.
         for (int l = 0; l < NumLinks; l++) begin
           if (seg.clear_at[l].exists(c + 1)) begin
-            nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
-            clear_before[l] |= 5'(bits);
-            nba_status_clear(l, int'(seg.clear_at[l][c+1]));
-          end
-          if (seg.clear_at[l].exists(c)) begin
             status_point_t point;
+            nba_status_clear(l, int'(seg.clear_at[l][c+1]));
             nba_link_status(l, bits, locked_now, lead_now, phase_now, errors);
             point.cycle = c + 1;
             point.sticky = 5'(bits);
             point.errors = errors;
             status_points[l].push_back(point);
+            if ((point.sticky & seg.clear_at[l][c+1]) != '0) pulse_cycles[c+1] = 1'b1;
           end
         end
         // lock state before the disable of the last cycle takes effect

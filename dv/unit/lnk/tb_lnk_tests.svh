@@ -657,3 +657,107 @@ task automatic test_status_clear_cycle();
   check_eq("scenario: pulse after the clear", mdl.pulse_cycles.exists(again_at), 1);
   run_segment();
 endtask
+
+function automatic string before_word(bit was_set);
+  if (was_set) return "set";
+  return "clear";
+endfunction
+
+function automatic bit listed(const ref int cycles[$], input int c);
+  foreach (cycles[i]) if (cycles[i] == c) return 1'b1;
+  return 1'b0;
+endfunction
+
+// One sticky flag of one link and LINK_ERROR by the interface rule, from the cycles in which the
+// link sets the flag and the access cycles of its clears. In cycle c the flag shows the value it
+// had before c. A clear in c removes it from c + 1 unless the flag is set in c, and a set in c
+// that does not find the flag kept by the clear of c raises LINK_ERROR in c + 1.
+function automatic void flag_rule(const ref int sets[$], const ref int clears[$], input int first,
+                                  input int last, ref bit shown[int], ref bit raised[int]);
+  bit flag;
+  flag = 1'b0;
+  for (int c = first; c <= last; c++) begin
+    bit kept;
+    bit set_now;
+    set_now = listed(sets, c);
+    kept = flag && !listed(clears, c);
+    shown[c] = flag;
+    if (set_now && !kept) raised[c+1] = 1'b1;
+    flag = kept || set_now;
+  end
+endfunction
+
+// A missing-beat flag set one cycle before, in and one cycle after the access cycle A of its
+// clear, first with the flag clear and then with it set by an earlier record, against the rule
+// in every cycle of the run. The sticky bits and LINK_ERROR follow the unit, the register read
+// is left to the csr bench.
+task automatic test_status_clear_set();
+  int offset_clear[NumLinks] = '{-1, 0, 1, 1};
+  int offset_set[NumLinks] = '{-1, 0, 1, 0};
+  int sets[NumLinks][$];
+  int clears[NumLinks][$];
+  bit shown[NumLinks][int];
+  bit raised[int];
+  new_segment();
+  seg.model_ok_random = 1'b0;
+  mdl.schedule(seg);
+  for (int l = 0; l < NumLinks; l++) begin
+    fault[l][30] = KindMissing;
+    fault[l][50] = KindMissing;
+    fault[l][70] = KindMissing;
+    stream(l, l, 0, 100);
+  end
+  end_after_slot(100);
+  mdl.evaluate(seg);
+
+  // the cycles of the three sets, then clears placed around the first and the third
+  for (int l = 0; l < NumLinks; l++) begin
+    check_eq($sformatf("scenario: link %0d flag sets", l), mdl.status_points[l].size(), 3);
+    foreach (mdl.status_points[l][i]) begin
+      check_eq($sformatf("scenario: link %0d set %0d flags", l, i),
+               mdl.status_points[l][i].sticky, 5'h02);
+      sets[l].push_back(mdl.status_points[l][i].cycle);
+    end
+    if (sets[l].size() == 3) begin
+      clears[l].push_back(sets[l][0] - offset_clear[l]);
+      clears[l].push_back(sets[l][2] - offset_set[l]);
+    end
+    foreach (clears[l][i]) seg.clear_at[l][clears[l][i]] = 5'h02;
+  end
+  mdl.evaluate(seg);
+  for (int l = 0; l < NumLinks; l++) begin
+    flag_rule(sets[l], clears[l], seg.enable_at + 1, seg.end_at, shown[l], raised);
+  end
+  run_segment();
+
+  // every cycle of the run
+  for (int c = seg.enable_at + 2; c <= seg.end_at; c++) begin
+    for (int l = 0; l < NumLinks; l++) begin
+      check_eq($sformatf("link %0d missing-beat flag in cycle %0d", l, c),
+               sticky_seen[l][c][FlagMissing], shown[l][c]);
+    end
+    check_eq($sformatf("link_error in cycle %0d", c), link_error_seen[c], raised.exists(c));
+  end
+
+  // the cases as the rule states them
+  for (int l = 0; l < NumLinks; l++) begin
+    foreach (clears[l][k]) begin
+      int    a;
+      int    offset;
+      bit    was_set;
+      string what;
+      a = clears[l][k];
+      offset = (k == 0) ? offset_clear[l] : offset_set[l];
+      was_set = k == 1;
+      what = $sformatf("link %0d, flag %0s before, set in A%0s%0d", l, before_word(was_set),
+                       offset < 0 ? "" : "+", offset);
+      check_eq({what, ": flag before the clear"}, sticky_seen[l][a][FlagMissing],
+               was_set || offset < 0);
+      check_eq({what, ": flag after the clear"}, sticky_seen[l][a+2][FlagMissing], offset >= 0);
+      for (int d = -1; d <= 3; d++) begin
+        check_eq($sformatf("%s: link_error in A%0s%0d", what, d < 0 ? "" : "+", d),
+                 link_error_seen[a+d], (offset >= 0 || !was_set) && d == offset + 1);
+      end
+    end
+  end
+endtask

@@ -20,3 +20,4 @@ UNIT_TESTS += unit/lnk:resync_ambiguous_xinit:+verilator+rand+reset+2,+verilator
 UNIT_TESTS += unit/lnk:run_start_end
 UNIT_TESTS += unit/lnk:run_start_beat3
 UNIT_TESTS += unit/lnk:status_clear_cycle
+UNIT_TESTS += unit/lnk:status_clear_set

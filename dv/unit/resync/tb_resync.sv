@@ -123,7 +123,6 @@ module tb_resync;
       .evt_read_i         (1'b0),
       .event_error_i      (1'b0),
       .link_status_i      ('0),
-      .link_set_prev_i    ('0),
       .link_errors_i      ('0),
       .link_error_i       (1'b0),
       .status_clear_o     (status_clear),
