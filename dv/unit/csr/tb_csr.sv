@@ -464,6 +464,11 @@ module tb_csr
     irq_from   = (offset < 0 && was_set) ? -1 : offset + 2;
   endfunction
 
+  function automatic string cycle_name(int offset);
+    if (offset < 0) return $sformatf("A%0d", offset);
+    return $sformatf("A+%0d", offset);
+  endfunction
+
   // One LINK_STATUS write of flag on link, a read of the same link set up right after it, and
   // the link setting flag in cycle A + offset, where A is the access cycle of the write.
   task automatic clear_set_case(int unsigned link, link_flags_t flag, bit was_set, int offset);
@@ -475,14 +480,8 @@ module tb_csr
     string state;
     state = "clear";
     if (was_set) state = "set";
-    what = $sformatf(
-        "link %0d flag 0x%02x %0s before, set in A%0s%0d",
-        link,
-        flag,
-        state,
-        offset < 0 ? "" : "+",
-        offset
-    );
+    what = $sformatf("link %0d flag 0x%02x %0s before, set in %0s", link, flag, state,
+                     cycle_name(offset));
     clear_outcome(was_set, offset, set_after, read_after, irq_from);
 
     // start state, with the cause of the first set cleared
@@ -536,12 +535,12 @@ module tb_csr
     for (int k = -1; k <= 1; k++) begin
       for (int unsigned l = 0; l < NumLinks; l++) begin
         check(clear_seen[access+k][l] == ((k == 0 && l == link) ? flag : '0), $sformatf(
-              "%s: status clear of link %0d in A%0s%0d", what, l, k < 0 ? "" : "+", k));
+              "%s: status clear of link %0d in %0s", what, l, cycle_name(k)));
       end
     end
     for (int k = -1; k <= 6; k++) begin
       check(irq_seen[access+k] == (irq_from >= 0 && k >= irq_from), $sformatf(
-            "%s: irq %0b in A%0s%0d", what, irq_seen[access+k], k < 0 ? "" : "+", k));
+            "%s: irq %0b in %0s", what, irq_seen[access+k], cycle_name(k)));
     end
     rd('h040, (irq_from >= 0) ? 32'h4 : 32'h0);
     wr('h040, 32'hFF);

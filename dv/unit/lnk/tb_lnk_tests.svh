@@ -663,6 +663,11 @@ function automatic string before_word(bit was_set);
   return "clear";
 endfunction
 
+function automatic string cycle_name(int offset);
+  if (offset < 0) return $sformatf("A%0d", offset);
+  return $sformatf("A+%0d", offset);
+endfunction
+
 function automatic bit listed(const ref int cycles[$], input int c);
   foreach (cycles[i]) if (cycles[i] == c) return 1'b1;
   return 1'b0;
@@ -714,8 +719,8 @@ task automatic test_status_clear_set();
   for (int l = 0; l < NumLinks; l++) begin
     check_eq($sformatf("scenario: link %0d flag sets", l), mdl.status_points[l].size(), 3);
     foreach (mdl.status_points[l][i]) begin
-      check_eq($sformatf("scenario: link %0d set %0d flags", l, i),
-               mdl.status_points[l][i].sticky, 5'h02);
+      check_eq($sformatf("scenario: link %0d set %0d flags", l, i), mdl.status_points[l][i].sticky,
+               5'h02);
       sets[l].push_back(mdl.status_points[l][i].cycle);
     end
     if (sets[l].size() == 3) begin
@@ -749,14 +754,14 @@ task automatic test_status_clear_set();
       a = clears[l][k];
       offset = (k == 0) ? offset_clear[l] : offset_set[l];
       was_set = k == 1;
-      what = $sformatf("link %0d, flag %0s before, set in A%0s%0d", l, before_word(was_set),
-                       offset < 0 ? "" : "+", offset);
+      what = $sformatf("link %0d, flag %0s before, set in %0s", l, before_word(was_set),
+                       cycle_name(offset));
       check_eq({what, ": flag before the clear"}, sticky_seen[l][a][FlagMissing],
                was_set || offset < 0);
       check_eq({what, ": flag after the clear"}, sticky_seen[l][a+2][FlagMissing], offset >= 0);
       for (int d = -1; d <= 3; d++) begin
-        check_eq($sformatf("%s: link_error in A%0s%0d", what, d < 0 ? "" : "+", d),
-                 link_error_seen[a+d], (offset >= 0 || !was_set) && d == offset + 1);
+        check_eq($sformatf("%s: link_error in %0s", what, cycle_name(d)), link_error_seen[a+d],
+                 (offset >= 0 || !was_set) && d == offset + 1);
       end
     end
   end
