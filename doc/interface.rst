@@ -515,6 +515,22 @@ rows is not visible at the ports. The active bank is never written. Only whole w
 write with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and
 changes nothing.
 
+The shadow is an SRAM and is not cleared by reset. A shadow word that has
+not been written since reset holds whatever the SRAM holds, which is
+undefined, and a ``MODEL_DATA`` read of it returns that value. A commit
+copies such a word as it is. The event path does not depend on what the
+model holds, so every event gets its decision at the specified cycle with
+the specified valid, crossing, epoch, error and playback bits, also when
+its bank holds undefined words. Only the scores of an event evaluated by
+such a bank are undefined, and its trigger word and accept unless it is
+errored. Because an unerrored event of such a bank advances the prescale
+counters by its undefined raw results, the counters of the algorithms
+with a prescale of 2 or more are undefined after it, and with them the
+trigger word and accept of later events, until the counters are
+cleared. The trigger word, accept and due vector in the spy entry of
+such an event, the trigger word and accept of its replay and the
+monitor's raw and pass counts of its window are undefined in the same way.
+
 Commit
 ~~~~~~
 

@@ -126,8 +126,8 @@ Bench                  What it checks
 
 The tests whose names end in ``_xinit`` run from a random initial value
 of every flop and memory word (``+verilator+rand+reset+2`` with a fixed
-seed): one test of ``unit/sort``, one of ``unit/feat`` and two each of
-``unit/lnk``, ``unit/mdl``, ``top`` and ``top_twr``. The ``unit/lnk``,
+seed): one test of ``unit/sort``, one of ``unit/feat``, two each of
+``unit/lnk`` and ``unit/mdl``, and three each of ``top`` and ``top_twr``. The ``unit/lnk``,
 ``unit/mdl`` and top-level benches check the outputs in reset from the
 first clock, so they drop the reset at time 0 with a falling edge. A reset
 that is low from time 0 has no edge and would leave the
@@ -153,11 +153,14 @@ Test                               Seed  Control outputs before the first edge  
 ``top_twr:directed_xinit``         3     all low                                     29
 ``top:commit_traffic_xinit``       8     all low                                     14
 ``top_twr:commit_resync_xinit``    8     all low                                     8.7
+``top:partial_model_xinit``        5     all low                                     17
+``top_twr:partial_model_xinit``    5     all low                                     17
 =================================  ====  ==========================================  =====
 
-All four run to the end, with every decision and epoch checked against
-the reference model. The CPU times are for one run with the bench already
-built.
+All six run to the end, with every decision and epoch checked against
+the reference model, except the word, accept and scores that
+``partial_model_xinit`` leaves uncompared. The CPU times are for one run
+with the bench already built.
 
 The top-level scoreboard checks every decision at its exact cycle, L plus
 ``OUT_DELAY`` cycles after the last beat, against the model, and fails on
@@ -177,7 +180,19 @@ completes in slot phase 3 acts at the read of the next cycle. A replayed
 event is evaluated by the model of the current epoch with its captured due
 vector, and it must equal its capture when no commit has completed since
 the capture was armed. The ``tready`` outputs are checked in every cycle
-of every top-level test.
+of every top-level test. The testbench also keeps ``STATUS`` as the block
+should sample it in each cycle, so that a read can be checked against the
+value of its setup cycle.
+
+The testbench records which shadow words have been written since reset,
+and a commit of a model with a word never written fails the test unless
+the test asks for it. The word, accept and scores of an unerrored event
+evaluated by such a bank are then not compared, and neither are the word
+and accept of later events while an algorithm with a prescale of 2 or
+more has a counter advanced by such an event. Every other output of these
+events is compared as usual. A spy readout of entries captured under such
+a bank and the monitor's raw and pass counts of their window are not
+modeled.
 
 The spy model of the top-level testbench keeps the captured entries with
 their decisions from the reference model, oldest first. It predicts the
@@ -288,7 +303,8 @@ An access in the first cycle after reset       every test (an ``ID`` read starte
 Tests from a random initial state              the ``_xinit`` tests of ``unit/sort``,
                                                ``unit/feat``, ``unit/lnk``, ``unit/mdl``,
                                                ``top`` and ``top_twr``
-Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``
+Accesses that meet an epoch change             ``top:commit_meet``, ``top_twr:commit_meet``,
+                                               ``top:epoch_meet``, ``top_twr:epoch_meet``
 =============================================  ================================================
 
 Commit, reset and register tests
@@ -316,6 +332,20 @@ Test                         What it checks                                     
                              at the first commit the model cause. A ``SPY_CTRL.PLAY``
                              in a read cycle leaves that event live
 ``top_twr:commit_meet``      the same in the tower build                                16
+``top:epoch_meet``           ``CTRL`` writes of ``ENABLE`` alone, ``COMMIT``,           26
+                             ``RESYNC`` and an ``ENABLE`` clear, a ``MODEL_DATA``
+                             write and read, and ``SPY_CTRL`` ``ARM``, ``STOP``,
+                             ``READ`` and ``PLAY``, each completing in the read
+                             cycle in which ``EPOCH`` increments, with ``STATUS``,
+                             ``EPOCH`` and ``INT_CAUSE`` read from the next cycle
+``top_twr:epoch_meet``       the same in the tower build                                15
+``top:partial_model``        a commit of a model with 38 words never written, on        21
+                             purpose: every decision at its cycle with its crossing,
+                             epoch, error and playback bits, and the default
+                             decision of errored events, through faults, a capture
+                             and a playback; then the filled model and a new run
+                             with every output compared
+``top_twr:partial_model``    the same in the tower build                                11
 ``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
                              epoch changing in each of the 4 slot phases, two copies
                              started by the in-flight rule right after a commit

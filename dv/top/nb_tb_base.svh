@@ -100,6 +100,8 @@ typedef struct {
   bit [7:0]  epoch;
   bit [71:0] score;
   bit        check_score;
+  // the word and accept of an event evaluated by a model with unwritten words
+  bit        word_unknown;
   bit        playback;
 } expect_t;
 
@@ -115,6 +117,7 @@ typedef struct {
   bit          error;
   bit [31:0]   word;
   bit [31:0]   due;
+  bit          word_unknown;
 } spy_entry_t;
 
 typedef struct {

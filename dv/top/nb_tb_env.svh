@@ -10,6 +10,8 @@ typedef struct {
 } commit_state_t;
 
 class nb_env;
+  localparam int StatusHistory = 64;
+
   virtual nb_top_if          bus;
   int unsigned               num_trees;
   int unsigned               num_rows;
@@ -73,6 +75,15 @@ class nb_env;
   // commit
   commit_state_t             commit;
   bit                        model_valid;
+
+  // shadow words written since reset, and banks that hold words never written
+  bit               [  15:0] shadow_written[int];
+  bit                        commit_unwritten_ok;
+  bit                        bank_unknown;
+  bit               [  31:0] counter_unknown;
+
+  // STATUS as the block samples it, for the last cycles
+  bit               [  31:0] status_seen[longint];
 
   // upstream
   int                        lead                   [      4];
@@ -236,6 +247,11 @@ class nb_env;
     window_prev = 0;
     commit = '{default: 0};
     model_valid = 0;
+    shadow_written.delete();
+    commit_unwritten_ok = 0;
+    bank_unknown = 0;
+    counter_unknown = 0;
+    status_seen.delete();
     nba_init(TbLinks, TbLinkWidth);
     align_enable = 0;
     resync_now   = 0;
@@ -392,6 +408,24 @@ class nb_env;
       cause_seen[IrqMonSnapshot] = 1;
       mon_cause_next++;
     end
+    status_seen[cycle] = status_now();
+    if (status_seen.exists(cycle - StatusHistory)) status_seen.delete(cycle - StatusHistory);
+  endfunction
+
+  // STATUS in force in this cycle, after its read and commit step
+  function bit [31:0] status_now();
+    bit pending;
+    pending = commit.pending && cycle >= commit.pending_from;
+    return 32'(running) | 32'(pending) << 1 | 32'(commit.copying) << 2 | 32'(model_valid) << 3 |
+        32'(restart_slot >= 0) << 4 | 32'(commit.dones % 256) << 8;
+  endfunction
+
+  // STATUS as a read set up in the given cycle returns it
+  function bit status_at(longint setup, output bit [31:0] value);
+    value = 0;
+    if (!status_seen.exists(setup)) return 0;
+    value = status_seen[setup];
+    return 1;
   endfunction
 
   function bit read_cycle();
@@ -548,6 +582,7 @@ class nb_env;
     if (txn.err || refuse) return;
     if (!txn.write && txn.addr == RegSpyStatus) spy_status_read(txn);
     if (txn.addr == RegModelData) begin
+      if (txn.write) shadow_written[model_row][model_word] = 1;
       model_word++;
       if (model_word == 16) begin
         model_word = 0;
@@ -587,6 +622,7 @@ class nb_env;
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
+          counter_unknown = 0;
           // with RESYNC the write enables the block in its own cycle, the run-start resync
           if (txn.data[1]) align_enable = 1;
         end else if (!txn.data[0] && enabled) begin
@@ -604,7 +640,10 @@ class nb_env;
           commit.pending_from = txn.done_cycle + 1;
         end
       end
-      default: ;
+      default: begin
+        if (txn.addr >= RegPrescale && txn.addr < RegPrescale + 4 * NumAlgos)
+          counter_unknown[(txn.addr-RegPrescale)/4] = 0;
+      end
     endcase
   endfunction
 
@@ -769,7 +808,25 @@ class nb_env;
     return txn.addr == RegModelData || (txn.write && txn.addr inside {RegCtrl, RegSpyCtrl});
   endfunction
 
+  // words of the model rows never written since reset
+  function int unwritten_words();
+    int count;
+    count = 0;
+    for (int row = 0; row <= RowLast; row++) begin
+      if (!row_exists(row)) continue;
+      count += 16 - (shadow_written.exists(row) ? $countones(shadow_written[row]) : 0);
+    end
+    return count;
+  endfunction
+
+  // A commit of words never written since reset is a test fault unless the test asks for it.
+  // The new bank then gives undefined words and scores, and undefined prescale counters after it.
   function void commit_finish();
+    int unwritten;
+    unwritten = unwritten_words();
+    if (unwritten != 0 && !commit_unwritten_ok)
+      fail($sformatf("commit of a model with %0d words never written since reset", unwritten));
+    bank_unknown   = unwritten != 0;
     commit.copying = 0;
     commit.pending = 0;
     commit.dones++;
@@ -777,7 +834,8 @@ class nb_env;
     nbm_commit();
     model_valid = 1;
     cause_seen[IrqCommitDone] = 1;
-    $display("cycle %0d: commit copy finished, epoch %0d", cycle, nbm_epoch());
+    $display("cycle %0d: commit copy finished, epoch %0d%s", cycle, nbm_epoch(),
+             bank_unknown ? $sformatf(", %0d words never written", unwritten) : "");
   endfunction
 
   // commit engine, after the read of this cycle
@@ -880,8 +938,11 @@ class nb_env;
     item.error = error;
     item.epoch = 8'(epoch);
     item.score = scores;
-    item.check_score = cause == 0;
+    item.check_score = cause == 0 && !bank_unknown;
+    item.word_unknown = cause == 0 && (bank_unknown || counter_unknown != 0 &&
+                                       (counter_unknown & prescaled()) != 0);
     item.playback = 0;
+    if (cause == 0 && bank_unknown) counter_unknown = '1;
     board.push(item);
     if (spy_capturing) begin
       spy_entry_t kept;
@@ -895,6 +956,7 @@ class nb_env;
       kept.error = error;
       kept.word = word;
       kept.due = due;
+      kept.word_unknown = item.word_unknown;
       spy_ring.push_back(kept);
       if (spy_ring.size() > SpyDepth) void'(spy_ring.pop_front());
       spy_total++;
@@ -1113,6 +1175,17 @@ class nb_env;
     end
   endfunction
 
+  // algorithms whose counter sets the due bit, prescale 2 and up
+  function bit [31:0] prescaled();
+    bit [31:0] algos;
+    int        value;
+    for (int a = 0; a < NumAlgos; a++) begin
+      void'(nbm_reg_read(int'(RegPrescale) + 4 * a, value));
+      algos[a] = value > 1;
+    end
+    return algos;
+  endfunction
+
   // position in the ring, from the oldest entry, wrapping at the entries captured
   function int spy_index(int j);
     return (spy_start + j) % spy_ring.size();
@@ -1285,7 +1358,8 @@ class nb_env;
     item.error = error;
     item.epoch = 8'(epoch);
     item.score = scores;
-    item.check_score = !error;
+    item.check_score = !error && !bank_unknown;
+    item.word_unknown = !error && (bank_unknown || entry.word_unknown);
     item.playback = 1;
     board.push(item);
     if (play_queue.size() == 0) play_end("its last entry", 0);

@@ -31,6 +31,7 @@ class nb_scoreboard;
   int        word_bits;
   int        vetoed;
   int        replayed;
+  int        unknown_words;
   int        rail_high;
   int        rail_low;
   bit        keep;
@@ -82,13 +83,15 @@ class nb_scoreboard;
     void'(expected.pop_front());
     env.checks++;
     if (keep) kept[item.slot] = seen;
+    if (item.word_unknown) unknown_words++;
     if (item.check_score) word_bits += $countones(item.word);
     if (item.check_score)
       for (int c = 0; c < TbClasses; c++) begin
         if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMax)) rail_high++;
         if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMin)) rail_low++;
       end
-    if (seen.word !== item.word || seen.accept !== item.accept || seen.error !== item.error ||
+    if (!item.word_unknown && (seen.word !== item.word || seen.accept !== item.accept) ||
+        seen.error !== item.error ||
         seen.playback !== item.playback || seen.crossing !== item.crossing ||
         seen.epoch !== item.epoch || (item.check_score && seen.score !== item.score))
       env.fail($sformatf(
@@ -112,7 +115,9 @@ class nb_scoreboard;
                item.crossing,
                item.epoch,
                item.score,
-               item.check_score ? "" : ", score not compared"
+               item.word_unknown && !item.check_score ? ", word, accept and score not compared" :
+                   item.word_unknown ? ", word and accept not compared" :
+                   item.check_score ? "" : ", score not compared"
                ));
     if (item.playback) replayed++;
     if (item.last_beat >= 0 && item.check_score) begin

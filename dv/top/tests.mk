@@ -36,3 +36,6 @@ TOP_TESTS += top:spy_arm_drain
 TOP_TESTS += top:spy_ring_restart
 TOP_TESTS += top:spy_status_end
 TOP_TESTS += top:spy_play_resync
+TOP_TESTS += top:epoch_meet
+TOP_TESTS += top:partial_model
+TOP_TESTS += top:partial_model_xinit:+verilator+rand+reset+2,+verilator+seed+5

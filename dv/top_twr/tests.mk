@@ -25,3 +25,6 @@ TOP_TESTS += top_twr:spy_arm_drain
 TOP_TESTS += top_twr:spy_ring_restart
 TOP_TESTS += top_twr:spy_status_end
 TOP_TESTS += top_twr:spy_play_resync
+TOP_TESTS += top_twr:epoch_meet
+TOP_TESTS += top_twr:partial_model
+TOP_TESTS += top_twr:partial_model_xinit:+verilator+rand+reset+2,+verilator+seed+5
