@@ -120,8 +120,8 @@ Bench                  What it checks
                        monitors, ``SPY_START``, a stopped monitor, and the link,
                        commit, reset, register and spy status tests listed below
 ``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
-                       a restart in mid-copy, accesses that meet an epoch change, the
-                       unmapped feature registers
+                       a restart in mid-copy, accesses that meet an epoch change, a
+                       partly written model, the unmapped feature registers
 =====================  ===============================================================
 
 The tests whose names end in ``_xinit`` run from a random initial value
@@ -186,7 +186,8 @@ value of its setup cycle.
 
 The testbench records which shadow words have been written since reset,
 and a commit of a model with a word never written fails the test unless
-the test asks for it. The word, accept and scores of an unerrored event
+the test asks for it (``partial_model`` run with ``+unflagged_commit``
+fails so). The word, accept and scores of an unerrored event
 evaluated by such a bank are then not compared, and neither are the word
 and accept of later events while an algorithm with a prescale of 2 or
 more has a counter advanced by such an event. Every other output of these
