@@ -1,3 +1,7 @@
+  localparam time ClockPeriod = 10ns;
+  localparam int unsigned ResetCycles = 8;
+  localparam int unsigned ApbWaitLimit = 16;
+
   logic                                               clk;
   logic                                               rst_n;
   logic [             ObjLinks-1:0][ObjLinkWidth-1:0] lnk_tdata;
@@ -63,3 +67,53 @@
       .spy_tvalid_o  (spy_tvalid),
       .spy_tready_i  (spy_tready)
   );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
+
+  // inputs idle, reset asserted
+  task automatic drive_idle();
+    rst_n      = 1'b0;
+    lnk_tdata  = '0;
+    lnk_tuser  = '0;
+    lnk_tlast  = '0;
+    lnk_tvalid = '0;
+    ttc_resync = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pstrb      = '0;
+    spy_tready = 1'b1;
+  endtask
+
+  // one apb transfer, driven between clock edges
+  task automatic apb_access(input logic write, input logic [ApbAddrWidth-1:0] addr,
+                            input logic [ApbDataWidth-1:0] data,
+                            output logic [ApbDataWidth-1:0] rdata, output logic error,
+                            output logic timed_out);
+    int unsigned waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? '1 : '0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (pready !== 1'b1 && waits < ApbWaitLimit) begin
+      waits++;
+      @(posedge clk);
+    end
+    timed_out = pready !== 1'b1;
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask

@@ -3,13 +3,11 @@
 module tb_gate_events;
   import nb_pkg::*;
 
-  localparam time ClockPeriod = 10ns;
   localparam int unsigned MaxEvents = 64;
   localparam int unsigned Lead = 2;
   localparam int unsigned RecordWidth = BeatsPerEvent * ObjLinkWidth;
   localparam int unsigned PollLimit = 4000;
   localparam int unsigned RunSlots = 120;
-  localparam int unsigned ResetCycles = 8;
   // decision latency of the object build, from beat 3 of a lead-0 record in phase 2
   localparam int unsigned Latency = 22;
 
@@ -33,11 +31,6 @@ module tb_gate_events;
   longint                                  latency = -1;
   string                                   case_dir;
 
-  initial begin
-    clk = 1'b0;
-    forever #(ClockPeriod / 2) clk = ~clk;
-  end
-
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string message);
@@ -45,31 +38,12 @@ module tb_gate_events;
     if (errors <= 20) $display("%t cycle %0d: %s", $time, cycle, message);
   endtask
 
-  // apb
-  task automatic apb_access(input logic write, input logic [ApbAddrWidth-1:0] addr,
-                            input logic [ApbDataWidth-1:0] data,
-                            output logic [ApbDataWidth-1:0] rdata, output logic error);
-    int unsigned waits = 0;
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    pstrb   = write ? '1 : '0;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    while (pready !== 1'b1 && waits < 16) begin
-      waits++;
-      @(posedge clk);
-    end
-    if (pready !== 1'b1) fail($sformatf("no pready for 0x%03h", addr));
-    rdata = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+  task automatic apb_checked(input logic write, input logic [ApbAddrWidth-1:0] addr,
+                             input logic [ApbDataWidth-1:0] data,
+                             output logic [ApbDataWidth-1:0] rdata, output logic error);
+    logic timed_out;
+    apb_access(write, addr, data, rdata, error, timed_out);
+    if (timed_out) fail($sformatf("no pready for 0x%03h", addr));
   endtask
 
   task automatic run_commands(input string path);
@@ -92,7 +66,7 @@ module tb_gate_events;
     ) == 1) begin
       if (op == "w") begin
         void'($fscanf(fd, "%h %h", addr, data));
-        apb_access(1'b1, addr, data, rdata, error);
+        apb_checked(1'b1, addr, data, rdata, error);
         if (error !== 1'b0) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
       end else if (op == "s") begin
         // the run starts RESYNC_DELAY cycles after the edge that sees the pulse
@@ -106,7 +80,7 @@ module tb_gate_events;
         void'($fscanf(fd, "%h %h %h", addr, mask, data));
         polls = 0;
         do begin
-          apb_access(1'b0, addr, '0, rdata, error);
+          apb_checked(1'b0, addr, '0, rdata, error);
           polls++;
         end while ((rdata & mask) !== data && polls < PollLimit);
         if ((rdata & mask) !== data)
@@ -218,19 +192,7 @@ module tb_gate_events;
   end
 
   initial begin
-    rst_n      = 1'b0;
-    lnk_tdata  = '0;
-    lnk_tuser  = '0;
-    lnk_tlast  = '0;
-    lnk_tvalid = '0;
-    ttc_resync = 1'b0;
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    spy_tready = 1'b1;
+    drive_idle();
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
 
     read_events({case_dir, "/events.txt"});

@@ -3,8 +3,6 @@
 module tb_gate_reset;
   import nb_pkg::*;
 
-  localparam time ClockPeriod = 10ns;
-  localparam int unsigned ResetCycles = 8;
   localparam int unsigned RunCycles = 400;
   localparam logic [ApbAddrWidth-1:0] AddrId = 'h000;
   localparam logic [ApbAddrWidth-1:0] AddrConfig = 'h004;
@@ -24,11 +22,6 @@ module tb_gate_reset;
   int unsigned checked = 0;
   bit watch = 1'b0;
 
-  initial begin
-    clk = 1'b0;
-    forever #(ClockPeriod / 2) clk = ~clk;
-  end
-
   // known from the second cycle of reset on
   always @(negedge clk) begin
     if (watch) begin
@@ -46,26 +39,12 @@ module tb_gate_reset;
 
   task automatic apb_read(input logic [ApbAddrWidth-1:0] addr, output logic [ApbDataWidth-1:0] data,
                           output logic error);
-    int unsigned waits = 0;
-    @(posedge clk);
-    psel    <= 1'b1;
-    paddr   <= addr;
-    pwrite  <= 1'b0;
-    penable <= 1'b0;
-    @(posedge clk);
-    penable <= 1'b1;
-    do begin
-      @(posedge clk);
-      waits++;
-    end while (pready !== 1'b1 && waits < 16);
-    data  = prdata;
-    error = pslverr;
-    if (pready !== 1'b1) begin
+    logic timed_out;
+    apb_access(1'b0, addr, '0, data, error, timed_out);
+    if (timed_out) begin
       errors++;
       $display("%t read of 0x%03h got no pready", $time, addr);
     end
-    psel    <= 1'b0;
-    penable <= 1'b0;
   endtask
 
   task automatic expect_read(input logic [ApbAddrWidth-1:0] addr,
@@ -84,19 +63,7 @@ module tb_gate_reset;
   endtask
 
   initial begin
-    rst_n      = 1'b0;
-    lnk_tdata  = '0;
-    lnk_tuser  = '0;
-    lnk_tlast  = '0;
-    lnk_tvalid = '0;
-    ttc_resync = 1'b0;
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    spy_tready = 1'b1;
+    drive_idle();
     void'($value$plusargs("num_trees=%d", num_trees));
 
     repeat (2) @(posedge clk);
