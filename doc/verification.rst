@@ -691,9 +691,12 @@ default), or takes its job slots from the job server of a calling
 ``make -j``. Each bench is built once by Verilator with assertions on and
 with line, branch and cover point coverage, with its C++ at ``-O0`` unless
 the bench folder holds a ``copt`` file. ``unit/dec`` asks for ``-O1``
-because its prescale test runs 16.8 million events, and ``-O2`` would
-compile its testbench for minutes longer while running that test only
-slightly faster. Builds and tests share one schedule, in the order of the
+because its prescale test runs 16.8 million events. Its stimulus and test
+sequences are methods of a class inside the testbench module, because
+Verilator inlines module tasks into their callers and would emit the
+whole testbench as one C++ function of about 240,000 lines, which a
+single compiler process takes for several minutes.
+Builds and tests share one schedule, in the order of the
 list: a test starts as soon as its own bench is built, and ``make test``
 lists the top-level tests first because they run longest. A bench with a
 ``copt`` file is built, and its tests started, before all others, because

@@ -152,598 +152,609 @@ module tb_dec;
     end
   end
 
-  task automatic idle(int cycles);
-    score_valid = 1'b0;
-    score = 'x;
-    repeat (cycles) @(negedge clk);
-  endtask
+  // Stimulus and test sequences are class methods, because Verilator inlines module tasks
+  // into their callers and the bench would compile as one very large C++ function. Class
+  // methods stay separate functions, which compile in parallel.
+  class dec_tests;
 
-  // no event left in the two stages
-  task automatic quiesce();
-    idle(Latency + 1);
-  endtask
+    task automatic idle(int cycles);
+      score_valid = 1'b0;
+      score = 'x;
+      repeat (cycles) @(negedge clk);
+    endtask
 
-  // registers, driven on the port and mirrored in the model
-  task automatic write_prescale(int algo, int unsigned value);
-    prescale[algo] = PrescaleWidth'(value);
-    prescale_clear[algo] = 1'b1;
-    nbm_reg_write(AddrPrescale + 4 * algo, int'(value));
-    @(negedge clk);
-    prescale_clear = '0;
-  endtask
+    // no event left in the two stages
+    task automatic quiesce();
+      idle(Latency + 1);
+    endtask
 
-  task automatic clear_counters();
-    counter_clear = 1'b1;
-    nbm_reg_write(AddrCtrl, 0);
-    nbm_reg_write(AddrCtrl, 1);
-    @(negedge clk);
-    counter_clear = 1'b0;
-  endtask
+    // registers, driven on the port and mirrored in the model
+    task automatic write_prescale(int algo, int unsigned value);
+      prescale[algo] = PrescaleWidth'(value);
+      prescale_clear[algo] = 1'b1;
+      nbm_reg_write(AddrPrescale + 4 * algo, int'(value));
+      @(negedge clk);
+      prescale_clear = '0;
+    endtask
 
-  task automatic write_masks(algo_vec_t mask_value, algo_vec_t veto_value, algo_vec_t default_value,
-                             bit accept_value);
-    mask = mask_value;
-    veto = veto_value;
-    default_word = default_value;
-    default_accept = accept_value;
-    nbm_reg_write(AddrMask, int'(mask_value));
-    nbm_reg_write(AddrVeto, int'(veto_value));
-    nbm_reg_write(AddrDefaultWord, int'(default_value));
-    nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_value}));
-    @(negedge clk);
-  endtask
+    task automatic clear_counters();
+      counter_clear = 1'b1;
+      nbm_reg_write(AddrCtrl, 0);
+      nbm_reg_write(AddrCtrl, 1);
+      @(negedge clk);
+      counter_clear = 1'b0;
+    endtask
 
-  function automatic row_data_t cut_row(bank_t bank, int r);
-    row_data_t row;
-    for (int s = 0; s < CutsPerRow; s++) begin
-      row[CutSlotWidth*s+:CutSlotWidth] = cuts[bank][CutsPerRow*r+s];
-    end
-    return row;
-  endfunction
+    task automatic write_masks(algo_vec_t mask_value, algo_vec_t veto_value,
+                               algo_vec_t default_value, bit accept_value);
+      mask = mask_value;
+      veto = veto_value;
+      default_word = default_value;
+      default_accept = accept_value;
+      nbm_reg_write(AddrMask, int'(mask_value));
+      nbm_reg_write(AddrVeto, int'(veto_value));
+      nbm_reg_write(AddrDefaultWord, int'(default_value));
+      nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_value}));
+      @(negedge clk);
+    endtask
 
-  // The reference model holds one model, so it is given the cut rows of the bank an event
-  // reads before that event is decided. Its prescale counters stay as they are.
-  task automatic mirror_bank(bank_t bank);
-    if (model_bank == int'(bank)) return;
-    for (int r = 0; r < NumCutRows; r++) begin
-      nbm_shadow_row_write(RowCutBase + r, cut_row(bank, r));
-    end
-    nbm_commit();
-    model_bank = int'(bank);
-  endtask
-
-  // cut rows of one bank on the model bus
-  task automatic load_cuts(bank_t bank);
-    for (int r = 0; r < NumCutRows; r++) begin
+    function automatic row_data_t cut_row(bank_t bank, int r);
       row_data_t row;
-      row = cut_row(bank, r);
-      model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowCutBase + r), data: row};
-      @(negedge clk);
-      // rows outside the cut rows and an idle bus change nothing
-      model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowBias), data: ~row};
-      @(negedge clk);
-      model_wr = '{valid: 1'b0, bank: ~bank, row: row_addr_t'(RowCutBase + r), data: ~row};
-      @(negedge clk);
-    end
-    model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowLast + 1), data: '1};
-    @(negedge clk);
-    model_wr = '0;
-    if (model_bank == int'(bank)) model_bank = -1;
-  endtask
-
-  // both banks, with other cuts in each
-  task automatic load_banks(int always_true_percent);
-    for (int b = 0; b < NumBanks; b++) begin
-      foreach (cuts[b][a]) cuts[b][a] = random_cut(always_true_percent);
-      load_cuts(bank_t'(b));
-    end
-  endtask
-
-  // raw results of one bank, only to show that the banks decide differently
-  function automatic algo_vec_t raw_of(bank_t bank, score_vec_t value);
-    algo_vec_t raw_bits;
-    for (int a = 0; a < NumAlgos; a++) begin
-      cut_def_t cut;
-      cut = cuts[bank][a];
-      raw_bits[a] = ($signed(value[cut.class_a]) >= $signed(cut.cut_a)) &&
-          (!cut.use_b || ($signed(value[cut.class_b]) >= $signed(cut.cut_b)));
-    end
-    return raw_bits;
-  endfunction
-
-  function automatic cut_def_t random_cut(int always_true_percent);
-    cut_def_t cut;
-    cut = cut_def_t'({$urandom(), $urandom()});
-    if ($urandom_range(0, 99) < always_true_percent) begin
-      cut.cut_a = score_t'(ScoreMin);
-      cut.use_b = 1'b0;
-    end else if ($urandom_range(0, 3) == 0) begin
-      cut.cut_a = score_t'(ScoreMin);
-      cut.use_b = 1'b1;
-      cut.cut_b = score_t'(ScoreMin);
-    end else if ($urandom_range(0, 1) == 0) begin
-      cut.cut_a = score_t'($signed(11'($urandom())));
-      cut.cut_b = score_t'($signed(11'($urandom())));
-    end
-    return cut;
-  endfunction
-
-  // scores at, above and below the cuts, and at the ends of the range
-  function automatic score_vec_t random_scores();
-    score_vec_t value;
-    for (int c = 0; c < NumClasses; c++) begin
-      cut_def_t cut;
-      cut = cuts[$urandom_range(0, NumBanks-1)][$urandom_range(0, NumAlgos-1)];
-      case ($urandom_range(
-          0, 7
-      ))
-        0: value[c] = cut.cut_a;
-        1: value[c] = cut.cut_a - 1;
-        2: value[c] = cut.cut_b;
-        3: value[c] = cut.cut_b + 1;
-        4: value[c] = score_t'(ScoreMax);
-        5: value[c] = score_t'(ScoreMin);
-        6: value[c] = score_t'($signed(11'($urandom())));
-        default: value[c] = score_t'($urandom());
-      endcase
-    end
-    return value;
-  endfunction
-
-  // the bank is bit 0 of the epoch
-  function automatic tag_t random_tag(bit errored, bit playback, bank_t bank);
-    tag_t tag;
-    tag = tag_t'({$urandom(), $urandom()});
-    tag.valid = 1'b1;
-    tag.playback = playback;
-    tag.bank = bank;
-    tag.epoch[0] = bank;
-    if (!errored) begin
-      tag.cause = '0;
-    end else if (tag.cause == '0) begin
-      tag.cause[$urandom_range(0, $bits(err_cause_t)-1)] = 1'b1;
-    end
-    return tag;
-  endfunction
-
-  // one event into the dut, expected values from the model
-  task automatic send_event(score_vec_t value, tag_t tag, string name, int distance = -1);
-    expect_t        entry;
-    bit      [31:0] word;
-    bit             accept;
-    bit      [31:0] due_vector;
-    bit      [31:0] live_due;
-    bit             errored;
-    errored  = (tag.cause != '0);
-    live_due = '0;
-    if (tag.playback) begin
-      // a replayed event brings the due vector that was captured with it
-      live_due = $urandom();
-    end
-    mirror_bank(tag.bank);
-    nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
-    if (compare_banks && (raw_of(1'b0, value) != raw_of(1'b1, value))) bank_differs++;
-    entry.record = '{
-        valid: 1'b1,
-        word: word,
-        accept: accept,
-        error: errored,
-        playback: tag.playback,
-        crossing: tag.crossing,
-        epoch: tag.epoch,
-        score: value
-    };
-    entry.due = due_vector;
-    entry.name = name;
-    entry.due_cycle = cycle + Latency;
-    early_queue.push_back(entry);
-    entry.due_cycle = cycle + Latency + ((distance < 0) ? int'(out_delay) : distance);
-    dec_queue.push_back(entry);
-    for (int a = 0; a < NumAlgos; a++) begin
-      if (word[a] && !errored && (first_pass[a] < 0)) first_pass[a] = events;
-    end
-    if (!errored && (word != '0)) passes++;
-    if (!errored && (word != '0) && !accept) vetoed++;
-    events++;
-    score_valid = 1'b1;
-    score = value;
-    score_tag = tag;
-    pb_due_valid = tag.playback;
-    pb_due = live_due;
-    @(negedge clk);
-    pb_due_valid = 1'b0;
-  endtask
-
-  // counters of the dut against the model's, read when no event is in flight
-  task automatic compare_counters();
-    for (int a = 0; a < NumAlgos; a++) begin
-      if (int'(u_dut.count_q[a]) != nbm_prescale_counter(a)) begin
-        fail($sformatf(
-             "algorithm %0d counter %0d, model %0d", a, u_dut.count_q[a], nbm_prescale_counter(a)));
+      for (int s = 0; s < CutsPerRow; s++) begin
+        row[CutSlotWidth*s+:CutSlotWidth] = cuts[bank][CutsPerRow*r+s];
       end
-      checks++;
-    end
-  endtask
+      return row;
+    endfunction
 
-  // a run of events at the slot rate with random gaps, the bank changing now and then
-  task automatic traffic(int count, int errored_percent, int playback_percent, int gap_max);
-    for (int n = 0; n < count; n++) begin
-      bit errored;
-      bit playback;
-      errored  = ($urandom_range(0, 99) < errored_percent);
-      playback = ($urandom_range(0, 99) < playback_percent);
-      if ($urandom_range(0, 7) == 0) traffic_bank = ~traffic_bank;
-      send_event(random_scores(), random_tag(errored, playback, traffic_bank), $sformatf(
-                 "event %0d", events));
-      idle(SlotCycles - 1 + $urandom_range(0, gap_max));
-    end
-    quiesce();
-    compare_counters();
-  endtask
-
-  task automatic random_masks();
-    algo_vec_t values[3];
-    foreach (values[i]) begin
-      case ($urandom_range(
-          0, 5
-      ))
-        0: values[i] = '0;
-        1: values[i] = '1;
-        2: values[i] = algo_vec_t'(1) << $urandom_range(0, NumAlgos - 1);
-        default: values[i] = $urandom();
-      endcase
-    end
-    write_masks(values[0], values[1], values[2], 1'($urandom()));
-  endtask
-
-  task automatic setup(int always_true_percent);
-    load_banks(always_true_percent);
-    for (int a = 0; a < NumAlgos; a++) begin
-      write_prescale(a, 1);
-    end
-    write_masks('0, '0, '0, 1'b0);
-    clear_counters();
-  endtask
-
-  // prescale values at the edges, counters driven to their pass points
-  task automatic run_prescale_edges();
-    int unsigned values[] = '{0, 1, 2, 3, PrescaleMax, PrescaleMax - 1, 5, 16, 1000, 2};
-    setup(70);
-    for (int a = 0; a < NumAlgos; a++) begin
-      write_prescale(a, values[a%values.size()]);
-    end
-    traffic(600, 0, 0, 0);
-    // mask a few and repeat
-    write_masks(32'h0000_00F0, 32'h0000_0000, 32'hFFFF_0000, 1'b1);
-    traffic(200, 5, 0, 2);
-  endtask
-
-  // 2^24-1 reaches its pass point after 2^24-2 raw accepts; events here come every cycle
-  task automatic run_prescale_max();
-    setup(0);
-    for (int a = 0; a < NumAlgos; a++) begin
-      cuts[0][a].cut_a = score_t'(ScoreMin);
-      cuts[0][a].use_b = 1'b0;
-    end
-    load_cuts(1'b0);
-    write_prescale(0, PrescaleMax);
-    write_prescale(1, PrescaleMax - 1);
-    write_prescale(2, 0);
-    for (int a = 3; a < NumAlgos; a++) begin
-      write_prescale(a, a);
-    end
-    max_cycles = 64'd40_000_000;
-    foreach (first_pass[a]) first_pass[a] = -1;
-    events = 0;
-    for (int n = 0; n < PrescaleMax + 3; n++) begin
-      send_event(random_scores(), random_tag(0, 0, 1'b0), "long run");
-      if (n % (1 << 22) == 0) $display("%0d events", n);
-    end
-    quiesce();
-    compare_counters();
-    // the n-th raw accept is the first to pass, counting events from 0
-    if (first_pass[0] != PrescaleMax - 1 || first_pass[1] != PrescaleMax - 2
-        || first_pass[2] != -1 || first_pass[5] != 4) begin
-      fail($sformatf(
-           "first passes at events %0d, %0d, %0d and %0d",
-           first_pass[0],
-           first_pass[1],
-           first_pass[2],
-           first_pass[5]
-           ));
-    end
-  endtask
-
-  // prescale writes and enable clear the counters
-  task automatic run_prescale_write();
-    setup(70);
-    for (int round = 0; round < 30; round++) begin
-      for (int a = 0; a < NumAlgos; a++) begin
-        if ($urandom_range(0, 3) == 0) begin
-          write_prescale(a, $urandom_range(0, 6));
-        end
+    // The reference model holds one model, so it is given the cut rows of the bank an event
+    // reads before that event is decided. Its prescale counters stay as they are.
+    task automatic mirror_bank(bank_t bank);
+      if (model_bank == int'(bank)) return;
+      for (int r = 0; r < NumCutRows; r++) begin
+        nbm_shadow_row_write(RowCutBase + r, cut_row(bank, r));
       end
-      // the same value written again still clears
-      if (round % 3 == 0) write_prescale(7, prescale[7]);
-      if (round % 5 == 4) clear_counters();
-      compare_counters();
-      traffic(40, 5, 5, 1);
-    end
-  endtask
+      nbm_commit();
+      model_bank = int'(bank);
+    endtask
 
-  task automatic run_mask_veto();
-    setup(50);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
-    for (int round = 0; round < 40; round++) begin
-      random_masks();
-      traffic(40, 0, 0, 1);
-    end
-    write_masks('1, '1, '0, 1'b0);
-    traffic(20, 0, 0, 0);
-    write_masks('0, '1, '0, 1'b0);
-    traffic(20, 0, 0, 0);
-    write_masks(32'h0F0F_0F0F, 32'h00FF_00FF, '0, 1'b0);
-    traffic(40, 0, 0, 0);
-  endtask
-
-  task automatic run_errored();
-    setup(60);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
-    for (int round = 0; round < 20; round++) begin
-      random_masks();
-      traffic(50, 35, 0, 1);
-    end
-  endtask
-
-  task automatic run_playback();
-    setup(60);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
-    for (int round = 0; round < 20; round++) begin
-      random_masks();
-      traffic(50, 10, 35, 1);
-    end
-  endtask
-
-  task automatic run_delay(int distance);
-    out_delay = OutDelayWidth'(distance);
-    @(negedge clk);
-    setup(50);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 5));
-    for (int round = 0; round < 10; round++) begin
-      random_masks();
-      traffic(60, 10, 10, 3);
-    end
-    idle(OutDelayDepth + 4);
-  endtask
-
-  // Reset for a few cycles, dropping the decisions due from the reset edge on. Counters
-  // restart from zero and the cut banks keep their rows.
-  task automatic apply_reset();
-    longint reset_cycle;
-    rst_n = 1'b0;
-    reset_cycle = cycle;
-    early_queue = early_queue.find(entry) with (entry.due_cycle < reset_cycle);
-    dec_queue = dec_queue.find(entry) with (entry.due_cycle < reset_cycle);
-    idle(3);
-    if (early.valid !== 1'b0 || dec.valid !== 1'b0) fail("decision during reset");
-    rst_n = 1'b1;
-    nbm_init(0, 128);
-    model_bank = -1;
-    for (int a = 0; a < NumAlgos; a++) nbm_reg_write(AddrPrescale + 4 * a, int'(prescale[a]));
-    nbm_reg_write(AddrMask, int'(mask));
-    nbm_reg_write(AddrVeto, int'(veto));
-    nbm_reg_write(AddrDefaultWord, int'(default_word));
-    nbm_reg_write(AddrDefaultAccept, int'({31'(0), default_accept}));
-  endtask
-
-  // reset in mid-traffic with records in the delay line, an event right after it
-  task automatic run_reset();
-    out_delay = 6'd63;
-    @(negedge clk);
-    setup(50);
-    for (int round = 0; round < 4; round++) begin
-      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 5));
-      random_masks();
-      for (int n = 0; n < 30 + round; n++) begin
-        send_event(random_scores(), random_tag(0, 0, bank_t'(n % 3 == 0)), $sformatf(
-                   "event %0d", events));
-        idle(SlotCycles - 1);
-      end
-      apply_reset();
-      send_event(random_scores(), random_tag(0, 0, bank_t'(round % 2)), "first after reset");
-      idle(SlotCycles - 1);
-      traffic(20, 10, 10, 1);
-      idle(OutDelayDepth + 4);
-      if (round == 1) begin
-        out_delay = 6'd1;
+    // cut rows of one bank on the model bus
+    task automatic load_cuts(bank_t bank);
+      for (int r = 0; r < NumCutRows; r++) begin
+        row_data_t row;
+        row = cut_row(bank, r);
+        model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowCutBase + r), data: row};
+        @(negedge clk);
+        // rows outside the cut rows and an idle bus change nothing
+        model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowBias), data: ~row};
+        @(negedge clk);
+        model_wr = '{valid: 1'b0, bank: ~bank, row: row_addr_t'(RowCutBase + r), data: ~row};
         @(negedge clk);
       end
-    end
-  endtask
+      model_wr = '{valid: 1'b1, bank: bank, row: row_addr_t'(RowLast + 1), data: '1};
+      @(negedge clk);
+      model_wr = '0;
+      if (model_bank == int'(bank)) model_bank = -1;
+    endtask
 
-  // events of both banks back to back, every cycle and at the slot rate
-  task automatic run_banks();
-    compare_banks = 1'b1;
-    setup(30);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
-    for (int round = 0; round < 10; round++) begin
-      random_masks();
-      for (int n = 0; n < 64; n++) begin
-        bank_t bank;
-        bank = (round % 2 == 0) ? bank_t'(n % 2) : bank_t'($urandom());
-        send_event(random_scores(), random_tag(
-                   $urandom_range(0, 9) == 0, $urandom_range(0, 9) == 0, bank), $sformatf(
-                   "event %0d", events));
-        if ($urandom_range(0, 7) == 0) idle($urandom_range(1, SlotCycles));
+    // both banks, with other cuts in each
+    task automatic load_banks(int always_true_percent);
+      for (int b = 0; b < NumBanks; b++) begin
+        foreach (cuts[b][a]) cuts[b][a] = random_cut(always_true_percent);
+        load_cuts(bank_t'(b));
       end
-      traffic(30, 5, 5, 1);
-      if (round % 3 == 2) load_banks(30);
-    end
-    if (bank_differs == 0) fail("the banks never decided differently");
-    $display("%0d events decided differently by the two banks", bank_differs);
-  endtask
+    endtask
 
-  // The bus rewrites the cut rows of the inactive bank while events of the active bank run
-  // back to back. Their decisions must keep the active cuts. Then the banks swap.
-  task automatic run_bank_write();
-    bank_t active;
-    compare_banks = 1'b1;
-    setup(30);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
-    random_masks();
-    active = 1'b0;
-    for (int round = 0; round < 16; round++) begin
-      fork
-        begin
-          for (int n = 0; n < 60; n++) begin
-            send_event(random_scores(), random_tag($urandom_range(0, 9) == 0, 1'b0, active),
-                       $sformatf("round %0d bank %0d event %0d", round, active, n));
-            if ($urandom_range(0, 3) == 0) idle($urandom_range(1, SlotCycles));
+    // raw results of one bank, only to show that the banks decide differently
+    function automatic algo_vec_t raw_of(bank_t bank, score_vec_t value);
+      algo_vec_t raw_bits;
+      for (int a = 0; a < NumAlgos; a++) begin
+        cut_def_t cut;
+        cut = cuts[bank][a];
+        raw_bits[a] = ($signed(value[cut.class_a]) >= $signed(cut.cut_a)) &&
+            (!cut.use_b || ($signed(value[cut.class_b]) >= $signed(cut.cut_b)));
+      end
+      return raw_bits;
+    endfunction
+
+    function automatic cut_def_t random_cut(int always_true_percent);
+      cut_def_t cut;
+      cut = cut_def_t'({$urandom(), $urandom()});
+      if ($urandom_range(0, 99) < always_true_percent) begin
+        cut.cut_a = score_t'(ScoreMin);
+        cut.use_b = 1'b0;
+      end else if ($urandom_range(0, 3) == 0) begin
+        cut.cut_a = score_t'(ScoreMin);
+        cut.use_b = 1'b1;
+        cut.cut_b = score_t'(ScoreMin);
+      end else if ($urandom_range(0, 1) == 0) begin
+        cut.cut_a = score_t'($signed(11'($urandom())));
+        cut.cut_b = score_t'($signed(11'($urandom())));
+      end
+      return cut;
+    endfunction
+
+    // scores at, above and below the cuts, and at the ends of the range
+    function automatic score_vec_t random_scores();
+      score_vec_t value;
+      for (int c = 0; c < NumClasses; c++) begin
+        cut_def_t cut;
+        cut = cuts[$urandom_range(0, NumBanks-1)][$urandom_range(0, NumAlgos-1)];
+        case ($urandom_range(
+            0, 7
+        ))
+          0: value[c] = cut.cut_a;
+          1: value[c] = cut.cut_a - 1;
+          2: value[c] = cut.cut_b;
+          3: value[c] = cut.cut_b + 1;
+          4: value[c] = score_t'(ScoreMax);
+          5: value[c] = score_t'(ScoreMin);
+          6: value[c] = score_t'($signed(11'($urandom())));
+          default: value[c] = score_t'($urandom());
+        endcase
+      end
+      return value;
+    endfunction
+
+    // the bank is bit 0 of the epoch
+    function automatic tag_t random_tag(bit errored, bit playback, bank_t bank);
+      tag_t tag;
+      tag = tag_t'({$urandom(), $urandom()});
+      tag.valid = 1'b1;
+      tag.playback = playback;
+      tag.bank = bank;
+      tag.epoch[0] = bank;
+      if (!errored) begin
+        tag.cause = '0;
+      end else if (tag.cause == '0) begin
+        tag.cause[$urandom_range(0, $bits(err_cause_t)-1)] = 1'b1;
+      end
+      return tag;
+    endfunction
+
+    // one event into the dut, expected values from the model
+    task automatic send_event(score_vec_t value, tag_t tag, string name, int distance = -1);
+      expect_t        entry;
+      bit      [31:0] word;
+      bit             accept;
+      bit      [31:0] due_vector;
+      bit      [31:0] live_due;
+      bit             errored;
+      errored  = (tag.cause != '0);
+      live_due = '0;
+      if (tag.playback) begin
+        // a replayed event brings the due vector that was captured with it
+        live_due = $urandom();
+      end
+      mirror_bank(tag.bank);
+      nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
+      if (compare_banks && (raw_of(1'b0, value) != raw_of(1'b1, value))) bank_differs++;
+      entry.record = '{
+          valid: 1'b1,
+          word: word,
+          accept: accept,
+          error: errored,
+          playback: tag.playback,
+          crossing: tag.crossing,
+          epoch: tag.epoch,
+          score: value
+      };
+      entry.due = due_vector;
+      entry.name = name;
+      entry.due_cycle = cycle + Latency;
+      early_queue.push_back(entry);
+      entry.due_cycle = cycle + Latency + ((distance < 0) ? int'(out_delay) : distance);
+      dec_queue.push_back(entry);
+      for (int a = 0; a < NumAlgos; a++) begin
+        if (word[a] && !errored && (first_pass[a] < 0)) first_pass[a] = events;
+      end
+      if (!errored && (word != '0)) passes++;
+      if (!errored && (word != '0) && !accept) vetoed++;
+      events++;
+      score_valid = 1'b1;
+      score = value;
+      score_tag = tag;
+      pb_due_valid = tag.playback;
+      pb_due = live_due;
+      @(negedge clk);
+      pb_due_valid = 1'b0;
+    endtask
+
+    // counters of the dut against the model's, read when no event is in flight
+    task automatic compare_counters();
+      for (int a = 0; a < NumAlgos; a++) begin
+        if (int'(u_dut.count_q[a]) != nbm_prescale_counter(a)) begin
+          fail($sformatf(
+               "algorithm %0d counter %0d, model %0d", a, u_dut.count_q[a], nbm_prescale_counter(a)
+               ));
+        end
+        checks++;
+      end
+    endtask
+
+    // a run of events at the slot rate with random gaps, the bank changing now and then
+    task automatic traffic(int count, int errored_percent, int playback_percent, int gap_max);
+      for (int n = 0; n < count; n++) begin
+        bit errored;
+        bit playback;
+        errored  = ($urandom_range(0, 99) < errored_percent);
+        playback = ($urandom_range(0, 99) < playback_percent);
+        if ($urandom_range(0, 7) == 0) traffic_bank = ~traffic_bank;
+        send_event(random_scores(), random_tag(errored, playback, traffic_bank), $sformatf(
+                   "event %0d", events));
+        idle(SlotCycles - 1 + $urandom_range(0, gap_max));
+      end
+      quiesce();
+      compare_counters();
+    endtask
+
+    task automatic random_masks();
+      algo_vec_t values[3];
+      foreach (values[i]) begin
+        case ($urandom_range(
+            0, 5
+        ))
+          0: values[i] = '0;
+          1: values[i] = '1;
+          2: values[i] = algo_vec_t'(1) << $urandom_range(0, NumAlgos - 1);
+          default: values[i] = $urandom();
+        endcase
+      end
+      write_masks(values[0], values[1], values[2], 1'($urandom()));
+    endtask
+
+    task automatic setup(int always_true_percent);
+      load_banks(always_true_percent);
+      for (int a = 0; a < NumAlgos; a++) begin
+        write_prescale(a, 1);
+      end
+      write_masks('0, '0, '0, 1'b0);
+      clear_counters();
+    endtask
+
+    // prescale values at the edges, counters driven to their pass points
+    task automatic run_prescale_edges();
+      int unsigned values[] = '{0, 1, 2, 3, PrescaleMax, PrescaleMax - 1, 5, 16, 1000, 2};
+      setup(70);
+      for (int a = 0; a < NumAlgos; a++) begin
+        write_prescale(a, values[a%values.size()]);
+      end
+      traffic(600, 0, 0, 0);
+      // mask a few and repeat
+      write_masks(32'h0000_00F0, 32'h0000_0000, 32'hFFFF_0000, 1'b1);
+      traffic(200, 5, 0, 2);
+    endtask
+
+    // 2^24-1 reaches its pass point after 2^24-2 raw accepts; events here come every cycle
+    task automatic run_prescale_max();
+      setup(0);
+      for (int a = 0; a < NumAlgos; a++) begin
+        cuts[0][a].cut_a = score_t'(ScoreMin);
+        cuts[0][a].use_b = 1'b0;
+      end
+      load_cuts(1'b0);
+      write_prescale(0, PrescaleMax);
+      write_prescale(1, PrescaleMax - 1);
+      write_prescale(2, 0);
+      for (int a = 3; a < NumAlgos; a++) begin
+        write_prescale(a, a);
+      end
+      max_cycles = 64'd40_000_000;
+      foreach (first_pass[a]) first_pass[a] = -1;
+      events = 0;
+      for (int n = 0; n < PrescaleMax + 3; n++) begin
+        send_event(random_scores(), random_tag(0, 0, 1'b0), "long run");
+        if (n % (1 << 22) == 0) $display("%0d events", n);
+      end
+      quiesce();
+      compare_counters();
+      // the n-th raw accept is the first to pass, counting events from 0
+      if (first_pass[0] != PrescaleMax - 1 || first_pass[1] != PrescaleMax - 2
+          || first_pass[2] != -1 || first_pass[5] != 4) begin
+        fail($sformatf(
+             "first passes at events %0d, %0d, %0d and %0d",
+             first_pass[0],
+             first_pass[1],
+             first_pass[2],
+             first_pass[5]
+             ));
+      end
+    endtask
+
+    // prescale writes and enable clear the counters
+    task automatic run_prescale_write();
+      setup(70);
+      for (int round = 0; round < 30; round++) begin
+        for (int a = 0; a < NumAlgos; a++) begin
+          if ($urandom_range(0, 3) == 0) begin
+            write_prescale(a, $urandom_range(0, 6));
           end
         end
-        begin
-          // the last event of this bank leaves first
-          repeat ($urandom_range(Latency, Latency + 4)) @(negedge clk);
-          for (int w = 0; w < 24; w++) begin
-            int r;
-            r = $urandom_range(0, NumCutRows - 1);
-            for (int s = 0; s < CutsPerRow; s++) begin
-              cuts[~active][CutsPerRow*r+s] = random_cut(30);
-            end
-            if (model_bank == int'(~active)) model_bank = -1;
-            model_wr = '{
-                valid: 1'b1,
-                bank: ~active,
-                row: row_addr_t'(RowCutBase + r),
-                data: cut_row(~active, r)
-            };
-            @(negedge clk);
-            model_wr = '0;
-            repeat ($urandom_range(0, 2)) @(negedge clk);
-          end
-        end
-      join
-      active = ~active;
-    end
-    if (bank_differs == 0) fail("the banks never decided differently");
-    $display("%0d events decided differently by the two banks", bank_differs);
-  endtask
+        // the same value written again still clears
+        if (round % 3 == 0) write_prescale(7, prescale[7]);
+        if (round % 5 == 4) clear_counters();
+        compare_counters();
+        traffic(40, 5, 5, 1);
+      end
+    endtask
 
-  // Every OUT_DELAY with decisions back to back, a reset while records are in the line and
-  // decisions from the first cycle after it. Prescales of 0 and 1 keep the counters simple
-  // across the reset.
-  task automatic run_delay_sweep();
-    setup(40);
-    for (int distance = 0; distance < OutDelayDepth; distance++) begin
+    task automatic run_mask_veto();
+      setup(50);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
+      for (int round = 0; round < 40; round++) begin
+        random_masks();
+        traffic(40, 0, 0, 1);
+      end
+      write_masks('1, '1, '0, 1'b0);
+      traffic(20, 0, 0, 0);
+      write_masks('0, '1, '0, 1'b0);
+      traffic(20, 0, 0, 0);
+      write_masks(32'h0F0F_0F0F, 32'h00FF_00FF, '0, 1'b0);
+      traffic(40, 0, 0, 0);
+    endtask
+
+    task automatic run_errored();
+      setup(60);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+      for (int round = 0; round < 20; round++) begin
+        random_masks();
+        traffic(50, 35, 0, 1);
+      end
+    endtask
+
+    task automatic run_playback();
+      setup(60);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+      for (int round = 0; round < 20; round++) begin
+        random_masks();
+        traffic(50, 10, 35, 1);
+      end
+    endtask
+
+    task automatic run_delay(int distance);
       out_delay = OutDelayWidth'(distance);
       @(negedge clk);
-      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 1));
-      random_masks();
-      for (int n = 0; n < 80; n++) begin
-        send_event(random_scores(), random_tag(
-                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
-                   $sformatf("delay %0d event %0d", distance, n));
-        if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 3));
-      end
-      idle($urandom_range(0, distance + 2));
-      apply_reset();
-      for (int n = 0; n < 70; n++) begin
-        send_event(random_scores(), random_tag(
-                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
-                   $sformatf("delay %0d event %0d after reset", distance, n));
+      setup(50);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 5));
+      for (int round = 0; round < 10; round++) begin
+        random_masks();
+        traffic(60, 10, 10, 3);
       end
       idle(OutDelayDepth + 4);
-    end
-  endtask
+    endtask
 
-  // A new OUT_DELAY in the cycle in which a record enters the line, 64 cycles after the last
-  // record at the old one, so none is left in the line. Every record from the change on takes
-  // the new distance, and none of the old ones leaves again.
-  task automatic run_delay_change();
-    int distances[] = '{3, 2, 63, 0, 63, 1, 3, 62, 2, 0, 4, 63, 3, 1, 62, 0, 2, 63};
-    setup(40);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 2));
-    for (int step = 0; step < distances.size() + 12; step++) begin
-      int distance;
-      distance = (step < distances.size()) ? distances[step] : $urandom_range(0, OutDelayDepth - 1);
-      write_masks($urandom() & $urandom(), $urandom() & $urandom() & $urandom(), $urandom(),
-                  1'($urandom()));
-      for (int n = 0; n < 70; n++) begin
-        send_event(random_scores(), random_tag(
-                   $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
-                   $sformatf("delay %0d event %0d", out_delay, n));
-      end
-      // the last record entered the line in this cycle, the next one enters 64 cycles later
-      idle(OutDelayDepth - 1);
-      send_event(random_scores(), random_tag(0, 0, bank_t'($urandom())), $sformatf(
-                 "first at delay %0d", distance), distance);
-      out_delay = OutDelayWidth'(distance);
-      for (int n = 0; n < 5; n++) begin
-        send_event(random_scores(), random_tag(0, $urandom_range(0, 3) == 0, bank_t'($urandom())),
-                   $sformatf("delay %0d event %0d after the change", distance, n));
-      end
-      idle(1);
-    end
-    idle(OutDelayDepth + 4);
-  endtask
+    // Reset for a few cycles, dropping the decisions due from the reset edge on. Counters
+    // restart from zero and the cut banks keep their rows.
+    task automatic apply_reset();
+      longint reset_cycle;
+      rst_n = 1'b0;
+      reset_cycle = cycle;
+      early_queue = early_queue.find(entry) with (entry.due_cycle < reset_cycle);
+      dec_queue = dec_queue.find(entry) with (entry.due_cycle < reset_cycle);
+      idle(3);
+      if (early.valid !== 1'b0 || dec.valid !== 1'b0) fail("decision during reset");
+      rst_n = 1'b1;
+      nbm_init(0, 128);
+      model_bank = -1;
+      for (int a = 0; a < NumAlgos; a++) nbm_reg_write(AddrPrescale + 4 * a, int'(prescale[a]));
+      nbm_reg_write(AddrMask, int'(mask));
+      nbm_reg_write(AddrVeto, int'(veto));
+      nbm_reg_write(AddrDefaultWord, int'(default_word));
+      nbm_reg_write(AddrDefaultAccept, int'({31'(0), default_accept}));
+    endtask
 
-  // Mask, veto and the default decision change in every cycle while events come back to back.
-  // Each event is decided with the values at the ports in its compare stage, the cycle after
-  // its scores.
-  task automatic run_register_change();
-    algo_vec_t mask_next;
-    algo_vec_t veto_next;
-    algo_vec_t default_next;
-    bit        accept_next;
-    setup(50);
-    for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
-    for (int n = 0; n < 3000; n++) begin
-      mask_next = ($urandom_range(0, 3) == 0) ? '0 : $urandom();
-      veto_next = ($urandom_range(0, 3) == 0) ? '0 : ($urandom() & $urandom());
-      default_next = $urandom();
-      accept_next = 1'($urandom());
-      nbm_reg_write(AddrMask, int'(mask_next));
-      nbm_reg_write(AddrVeto, int'(veto_next));
-      nbm_reg_write(AddrDefaultWord, int'(default_next));
-      nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_next}));
-      if ($urandom_range(0, 7) == 0) begin
-        idle(1);
-      end else begin
-        send_event(random_scores(), random_tag(
-                   $urandom_range(0, 5) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
-                   $sformatf("event %0d", events));
+    // reset in mid-traffic with records in the delay line, an event right after it
+    task automatic run_reset();
+      out_delay = 6'd63;
+      @(negedge clk);
+      setup(50);
+      for (int round = 0; round < 4; round++) begin
+        for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 5));
+        random_masks();
+        for (int n = 0; n < 30 + round; n++) begin
+          send_event(random_scores(), random_tag(0, 0, bank_t'(n % 3 == 0)), $sformatf(
+                     "event %0d", events));
+          idle(SlotCycles - 1);
+        end
+        apply_reset();
+        send_event(random_scores(), random_tag(0, 0, bank_t'(round % 2)), "first after reset");
+        idle(SlotCycles - 1);
+        traffic(20, 10, 10, 1);
+        idle(OutDelayDepth + 4);
+        if (round == 1) begin
+          out_delay = 6'd1;
+          @(negedge clk);
+        end
       end
-      mask = mask_next;
-      veto = veto_next;
-      default_word = default_next;
-      default_accept = accept_next;
-    end
-    idle(Latency + 1);
-    compare_counters();
-  endtask
+    endtask
 
-  task automatic run_random();
-    out_delay = OutDelayWidth'($urandom_range(0, OutDelayDepth - 1));
-    @(negedge clk);
-    setup(40);
-    for (int round = 0; round < 30; round++) begin
-      for (int a = 0; a < NumAlgos; a++) begin
-        if ($urandom_range(0, 3) == 0) write_prescale(a, $urandom_range(0, 8));
+    // events of both banks back to back, every cycle and at the slot rate
+    task automatic run_banks();
+      compare_banks = 1'b1;
+      setup(30);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+      for (int round = 0; round < 10; round++) begin
+        random_masks();
+        for (int n = 0; n < 64; n++) begin
+          bank_t bank;
+          bank = (round % 2 == 0) ? bank_t'(n % 2) : bank_t'($urandom());
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 9) == 0, $urandom_range(0, 9) == 0, bank), $sformatf(
+                     "event %0d", events));
+          if ($urandom_range(0, 7) == 0) idle($urandom_range(1, SlotCycles));
+        end
+        traffic(30, 5, 5, 1);
+        if (round % 3 == 2) load_banks(30);
       end
-      if ($urandom_range(0, 3) == 0) begin
-        bank_t bank;
-        bank = bank_t'($urandom());
-        foreach (cuts[bank][a]) cuts[bank][a] = random_cut(30);
-        load_cuts(bank);
-      end
+      if (bank_differs == 0) fail("the banks never decided differently");
+      $display("%0d events decided differently by the two banks", bank_differs);
+    endtask
+
+    // The bus rewrites the cut rows of the inactive bank while events of the active bank run
+    // back to back. Their decisions must keep the active cuts. Then the banks swap.
+    task automatic run_bank_write();
+      bank_t active;
+      compare_banks = 1'b1;
+      setup(30);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
       random_masks();
-      traffic(50, 15, 15, 3);
-    end
-    idle(OutDelayDepth + 4);
-  endtask
+      active = 1'b0;
+      for (int round = 0; round < 16; round++) begin
+        fork
+          begin
+            for (int n = 0; n < 60; n++) begin
+              send_event(random_scores(), random_tag($urandom_range(0, 9) == 0, 1'b0, active),
+                         $sformatf("round %0d bank %0d event %0d", round, active, n));
+              if ($urandom_range(0, 3) == 0) idle($urandom_range(1, SlotCycles));
+            end
+          end
+          begin
+            // the last event of this bank leaves first
+            repeat ($urandom_range(Latency, Latency + 4)) @(negedge clk);
+            for (int w = 0; w < 24; w++) begin
+              int r;
+              r = $urandom_range(0, NumCutRows - 1);
+              for (int s = 0; s < CutsPerRow; s++) begin
+                cuts[~active][CutsPerRow*r+s] = random_cut(30);
+              end
+              if (model_bank == int'(~active)) model_bank = -1;
+              model_wr = '{
+                  valid: 1'b1,
+                  bank: ~active,
+                  row: row_addr_t'(RowCutBase + r),
+                  data: cut_row(~active, r)
+              };
+              @(negedge clk);
+              model_wr = '0;
+              repeat ($urandom_range(0, 2)) @(negedge clk);
+            end
+          end
+        join
+        active = ~active;
+      end
+      if (bank_differs == 0) fail("the banks never decided differently");
+      $display("%0d events decided differently by the two banks", bank_differs);
+    endtask
+
+    // Every OUT_DELAY with decisions back to back, a reset while records are in the line and
+    // decisions from the first cycle after it. Prescales of 0 and 1 keep the counters simple
+    // across the reset.
+    task automatic run_delay_sweep();
+      setup(40);
+      for (int distance = 0; distance < OutDelayDepth; distance++) begin
+        out_delay = OutDelayWidth'(distance);
+        @(negedge clk);
+        for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(0, 1));
+        random_masks();
+        for (int n = 0; n < 80; n++) begin
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                     $sformatf("delay %0d event %0d", distance, n));
+          if ($urandom_range(0, 15) == 0) idle($urandom_range(1, 3));
+        end
+        idle($urandom_range(0, distance + 2));
+        apply_reset();
+        for (int n = 0; n < 70; n++) begin
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                     $sformatf("delay %0d event %0d after reset", distance, n));
+        end
+        idle(OutDelayDepth + 4);
+      end
+    endtask
+
+    // A new OUT_DELAY in the cycle in which a record enters the line, 64 cycles after the last
+    // record at the old one, so none is left in the line. Every record from the change on takes
+    // the new distance, and none of the old ones leaves again.
+    task automatic run_delay_change();
+      int distances[] = '{3, 2, 63, 0, 63, 1, 3, 62, 2, 0, 4, 63, 3, 1, 62, 0, 2, 63};
+      setup(40);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 2));
+      for (int step = 0; step < distances.size() + 12; step++) begin
+        int distance;
+        distance = (step < distances.size()) ? distances[step] :
+            $urandom_range(0, OutDelayDepth - 1);
+        write_masks($urandom() & $urandom(), $urandom() & $urandom() & $urandom(), $urandom(),
+                    1'($urandom()));
+        for (int n = 0; n < 70; n++) begin
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                     $sformatf("delay %0d event %0d", out_delay, n));
+        end
+        // the last record entered the line in this cycle, the next one enters 64 cycles later
+        idle(OutDelayDepth - 1);
+        send_event(random_scores(), random_tag(0, 0, bank_t'($urandom())), $sformatf(
+                   "first at delay %0d", distance), distance);
+        out_delay = OutDelayWidth'(distance);
+        for (int n = 0; n < 5; n++) begin
+          send_event(random_scores(), random_tag(0, $urandom_range(0, 3) == 0, bank_t'($urandom())),
+                     $sformatf("delay %0d event %0d after the change", distance, n));
+        end
+        idle(1);
+      end
+      idle(OutDelayDepth + 4);
+    endtask
+
+    // Mask, veto and the default decision change in every cycle while events come back to back.
+    // Each event is decided with the values at the ports in its compare stage, the cycle after
+    // its scores.
+    task automatic run_register_change();
+      algo_vec_t mask_next;
+      algo_vec_t veto_next;
+      algo_vec_t default_next;
+      bit        accept_next;
+      setup(50);
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 3));
+      for (int n = 0; n < 3000; n++) begin
+        mask_next = ($urandom_range(0, 3) == 0) ? '0 : $urandom();
+        veto_next = ($urandom_range(0, 3) == 0) ? '0 : ($urandom() & $urandom());
+        default_next = $urandom();
+        accept_next = 1'($urandom());
+        nbm_reg_write(AddrMask, int'(mask_next));
+        nbm_reg_write(AddrVeto, int'(veto_next));
+        nbm_reg_write(AddrDefaultWord, int'(default_next));
+        nbm_reg_write(AddrDefaultAccept, int'({31'(0), accept_next}));
+        if ($urandom_range(0, 7) == 0) begin
+          idle(1);
+        end else begin
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 5) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
+                     $sformatf("event %0d", events));
+        end
+        mask = mask_next;
+        veto = veto_next;
+        default_word = default_next;
+        default_accept = accept_next;
+      end
+      idle(Latency + 1);
+      compare_counters();
+    endtask
+
+    task automatic run_random();
+      out_delay = OutDelayWidth'($urandom_range(0, OutDelayDepth - 1));
+      @(negedge clk);
+      setup(40);
+      for (int round = 0; round < 30; round++) begin
+        for (int a = 0; a < NumAlgos; a++) begin
+          if ($urandom_range(0, 3) == 0) write_prescale(a, $urandom_range(0, 8));
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          bank_t bank;
+          bank = bank_t'($urandom());
+          foreach (cuts[bank][a]) cuts[bank][a] = random_cut(30);
+          load_cuts(bank);
+        end
+        random_masks();
+        traffic(50, 15, 15, 3);
+      end
+      idle(OutDelayDepth + 4);
+    endtask
+
+  endclass
+
 
   initial begin
     int unsigned seed;
+    dec_tests    tests;
     cycle = 0;
     max_cycles = 200000;
     checks = 0;
@@ -771,31 +782,32 @@ module tb_dec;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     seed = 32'hdec0_0001;
     foreach (test_name[i]) seed = seed * 31 + test_name[i];
+    tests = new;
     process::self().srandom(seed);
     nbm_init(0, 128);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     case (test_name)
-      "prescale_edges": run_prescale_edges();
-      "prescale_max": run_prescale_max();
-      "prescale_write": run_prescale_write();
-      "mask_veto": run_mask_veto();
-      "errored": run_errored();
-      "playback": run_playback();
-      "delay_0": run_delay(0);
-      "delay_1": run_delay(1);
-      "delay_37": run_delay(37);
-      "delay_63": run_delay(63);
-      "reset": run_reset();
-      "random": run_random();
-      "banks": run_banks();
-      "bank_write": run_bank_write();
-      "delay_sweep": run_delay_sweep();
-      "delay_change": run_delay_change();
-      "register_change": run_register_change();
+      "prescale_edges": tests.run_prescale_edges();
+      "prescale_max": tests.run_prescale_max();
+      "prescale_write": tests.run_prescale_write();
+      "mask_veto": tests.run_mask_veto();
+      "errored": tests.run_errored();
+      "playback": tests.run_playback();
+      "delay_0": tests.run_delay(0);
+      "delay_1": tests.run_delay(1);
+      "delay_37": tests.run_delay(37);
+      "delay_63": tests.run_delay(63);
+      "reset": tests.run_reset();
+      "random": tests.run_random();
+      "banks": tests.run_banks();
+      "bank_write": tests.run_bank_write();
+      "delay_sweep": tests.run_delay_sweep();
+      "delay_change": tests.run_delay_change();
+      "register_change": tests.run_register_change();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    idle(OutDelayDepth + 4);
+    tests.idle(OutDelayDepth + 4);
     if (early_queue.size() != 0 || dec_queue.size() != 0) begin
       fail($sformatf(
            "%0d early and %0d delayed decisions never seen", early_queue.size(), dec_queue.size()));

@@ -158,8 +158,7 @@ by a test or by reasoning, with its reason.
 - `.ci/run` took 890 s on 8 cores with no other job, but 1,945 s when a
   layout and a gate-level run shared the machine, above the half hour
   aimed at. The chain of `make test` (255 tests built with coverage),
-  `make coverage` and `make mutants` sets it, and the build of the
-  `nb_dec` testbench is its longest step.
+  `make coverage` and `make mutants` sets it.
 - `make test` runs the top-level tests at 128 trees only. Every one passes
   at 4, 8 and 32 trees in runs outside CI.
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
@@ -182,9 +181,6 @@ by a test or by reasoning, with its reason.
   the bound. The unit bench of the spy checks the refusal of a command
   held in its setup phase for several cycles only in its last setup
   cycle.
-- The testbench of `nb_dec` is the longest build of `make test` (about
-  10 minutes): Verilator puts every test task of `tb_dec.sv` into one
-  function of about 240,000 lines, which the compiler takes on one core.
 - The answer flops of `nb_mon`, `nb_spy_regs` and the sine table load
   the register at the held APB address in every cycle, with or without a
   request, so they toggle more than a load on the setup phase alone would.
