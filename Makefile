@@ -112,10 +112,10 @@ test-top:
 formal:
 	+$(ROOT)/formal/run.sh $(BUILD_DIR)/formal
 
-# line and branch coverage of the rtl over every test, from the data of make test where that
-# run passed on the same sources
+# line and branch coverage of the rtl over the tests of make test, from the data of that run
+# where it passed on the same sources
 coverage:
-	+$(ROOT)/dv/coverage.sh --reuse $(BUILD_DIR)/test $(BUILD_DIR)/coverage
+	+$(ROOT)/dv/coverage.sh --reuse $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(TESTS)
 
 # planted test bugs
 mutants:

@@ -6,10 +6,13 @@ runner ``dv/run_tests.sh`` builds every bench with ``--coverage-line
 --coverage-user`` and the configuration file ``dv/coverage.vlt``, and every
 test that passes writes its own data file (``<bench>/data/<test>.dat``
 under the output folder). A run of ``make test`` therefore leaves the data
-of every test. ``make coverage`` calls ``dv/coverage.sh``, which merges the
-data of that run when it passed on the current sources, and runs the tests
-itself otherwise. The data files are merged with ``verilator_coverage
---write`` and the merged file is counted by ``dv/coverage_count.py``.
+of every test. ``make coverage`` calls ``dv/coverage.sh`` with the same
+test list (``TESTS``), which merges the data of that run when it passed on
+the current sources, and runs the tests itself otherwise. The data files
+are merged with ``verilator_coverage --write``. The figures are the
+totals of the tool's own summary, and the cover points are looked up in
+the sources that the tool annotates. The project counts no point
+itself.
 
 .. code-block:: sh
 
@@ -17,6 +20,8 @@ itself otherwise. The data files are merged with ``verilator_coverage
    dv/coverage.sh build/cov                     # every test of make test, run here
    dv/coverage.sh build/cov unit/mon:window_1   # bench:test[:plusargs], as run_tests.sh takes them
    dv/coverage.sh --reuse build/test build/cov  # data of a passing run in build/test
+   make test TESTS="unit/dec:banks"             # a shorter list, whose data
+   make coverage TESTS="unit/dec:banks"         # is reused by the same list
 
 Reuse of a test run
 -------------------
@@ -60,34 +65,36 @@ coverage are not measured and show as 0 of 0 in the tool's summary.
 Counting
 --------
 
-The data holds each point once per module specialization and bench
-hierarchy. A parameterized module gets one specialized name for each set
-of parameter values it is built with (``nb_acc__Bz1``, for example), and
-a module that several benches build appears once under the hierarchy of
-each of them. The summary of ``verilator_coverage`` counts every such copy
-as a point of its own, so a bench that builds a module with parameters of
-its own adds a full set of that module's points.
+``verilator_coverage`` keeps each point once per module specialization
+and bench hierarchy, and its summary counts every such copy as a point of
+its own. A parameterized module gets one specialized name for each set of
+parameter values it is built with (``nb_acc__Bz1``, for example), and a
+module that several benches build appears once under the hierarchy of
+each of them. A bench that builds a module with parameters of its own
+therefore adds a full set of that module's points, and a point that only
+one copy can reach counts as missed in every other copy. The judged line
+and branch figures are these totals, and they are lower than a count in
+which each place of the source counts once, hit when any copy is hit. The summary that
+``verilator_coverage --annotate`` prints holds one line per point type,
+such as ``line : 92.5% (1090/1178)``, and ``coverage.sh`` takes the hit
+and total counts from the parentheses of the ``line`` and ``branch``
+lines. A point is hit when its merged count is above zero.
 
-The judged figures count each point once, at its place in the RTL source.
-A source point is identified by the file (relative to the repository),
-the line, the column, the point type and the comment that names the arm
-(``block``, ``if``, ``else``, ``cond_then``, ``cond_else``, the cover name
-and so on). It is hit when any specialization in any bench hit it. A point
-that exists in some specializations only, such as one in a ``generate``
-branch, counts once. ``make coverage`` prints the per-specialization
-figures beside the judged ones.
+A cover point is judged from the annotated source, where
+``--annotate-points`` writes every copy of every point on a line of its
+own, marked ``+`` when its count reaches the threshold and ``-`` below it.
+The threshold is set to 1 (``--annotate-min 1``), so ``-`` marks exactly
+the copies never hit. For every ``NB_COVER`` in ``rtl/*.sv``,
+``coverage.sh`` searches the annotated copy of that file with ``grep``
+for a line of the form::
 
-The counter is checked at every run in two ways. From the same merged
-file it also counts the points per specialization and bench, and
-``coverage.sh`` fails unless those totals equal the tool's summary for
-each type. Before the merged data is counted, the counter is run on the
-made-up data file ``dv/tests/cases/coverage_points.dat``, whose counts
-are known and kept in ``dv/tests/cases/coverage_points.txt``, and any
-difference fails the run. That file holds a point in two specializations
-hit in one of them, a point missed in two benches, one source file named
-once by a relative and once by an absolute path, a line with two points
-in one column, a cover point hit in one specialization, a cover point of
-the RTL without data, and one point written twice.
+   +000012  point: type=user comment=<cover name> hier=<instance>
+
+A cover point passes when at least one of its copies is marked ``+``,
+because the cover names a scenario of the test plan and the scenario
+needs to occur in one bench only. A cover point with no line in the
+annotated source, either marked ``+`` or ``-``, was never built into a
+bench and fails.
 
 Exclusions
 ----------
@@ -117,56 +124,57 @@ The run passes only when all of these hold:
 
 * every bench builds, every test passes by the rules of ``run_tests.sh``,
   and every passing test of a Verilator bench leaves its data file;
-* every line of the merged data can be read and every point lies in a file
-  under ``rtl/``;
-* the points counted per specialization equal the tool's summary for
-  line, branch and user points;
-* line and branch source points are each at least 90 % hit;
-* every ``NB_COVER`` in ``rtl/*.sv`` has a source point, and every one of
-  them is hit.
+* ``verilator_coverage`` merges and annotates the data without an error,
+  and its output holds the ``Coverage Summary`` block with exactly one
+  readable ``line`` total and one ``branch`` total;
+* every point lies in a file named ``rtl/...`` relative to the
+  repository, because the annotated sources are written by file name
+  alone, and a file reached by two paths would lose the points of one;
+* line and branch points, as the summary counts them, are each at least
+  90 % hit, and neither total is zero;
+* every ``NB_COVER`` in ``rtl/*.sv`` has a point in the annotated source,
+  and at least one copy of it is hit.
 
-A test listed in ``dv/known_failing.txt`` that fails does not fail the
-run, and its data file is deleted, so it adds nothing to the figures. The
+A missing summary, a total that cannot be read or a cover point that
+cannot be found fails the run like a figure under the target. A test
+listed in ``dv/known_failing.txt`` that fails does not fail the run, and
+its data file is deleted, so it adds nothing to the figures. The
 self-tests of the reference model (``unit/model`` and ``unit/align``) are
 plain C programs with no RTL, which run but leave no data.
 
 The output folder holds the merged data (``merged.dat``), the tool's
-summary (``annotate.log``), the counter's output (``count.txt``), which
-lists every source point not hit, and the sources annotated with every
-point and its count (``annotated/``). Only sources with a point below the
-tool's default threshold of 10 are written there. In them such a point is
-prefixed with ``-``, a point never hit shows the count ``000000``, and a
-source line is marked ``%`` when all of its points are below the threshold
-and ``~`` when some are. When the tests run in ``coverage.sh`` itself, the
-output folder also holds one folder per bench with its build log, test
-logs and data files.
+output with its summary (``annotate.log``), every RTL source annotated
+with every point and its count (``annotated/``), and the list of source
+lines that carry a copy of a point never hit (``missed.txt``). In the
+annotated sources such a line is marked ``%`` when none of its points was
+hit and ``~`` when some were. When the tests run in ``coverage.sh``
+itself, the output folder also holds one folder per bench with its build
+log, test logs and data files.
 
 Results
 -------
 
-The data below is that of a run of ``make coverage`` under ``.ci/run``
-from a fresh clone, which merged the data of the ``make test`` run before
-it (255 instrumented tests, all passing), with a layout running on the
-same machine. The
-source figures were counted from that run's merged data by
-``dv/coverage_count.py``, and the per-specialization figures are the
-tool's summary of the same data.
+The figures below are the totals that ``verilator_coverage`` printed in
+the last full run of ``make coverage`` under ``.ci/run`` from a fresh
+clone, which merged the data of the ``make test`` run before it (255
+instrumented tests, all passing). The cover point row counts the
+``NB_COVER`` properties of which at least one copy was hit in that data.
 
-==============  ====================  ==========================  ======
-Type            Source points hit     Per specialization          Target
-==============  ====================  ==========================  ======
-Line            398 of 399 (99.7 %)   1,090 of 1,178 (92.5 %)     90 %
-Branch          499 of 502 (99.4 %)   1,443 of 1,496 (96.5 %)     90 %
-Cover point     21 of 21              54 of 67                    all
-==============  ====================  ==========================  ======
+==============  ==========================  ======
+Type            Points hit (tool summary)   Target
+==============  ==========================  ======
+Line            1,090 of 1,178 (92.5 %)     90 %
+Branch          1,443 of 1,496 (96.5 %)     90 %
+Cover point     21 of 21 ``NB_COVER``       all
+==============  ==========================  ======
 
-The source points not hit in that run are the ``else if`` arm that
-saturates a missing-HT sum at its negative limit (``nb_feat_mht.sv``,
-function ``saturate_feature``, one line and one branch point) and the
-implicit ``else`` of the write enable in ``nb_ram_2p.sv``, whose only
-user, the output delay line, writes in every cycle, and the tail-row branch
-of ``copy_row`` in ``nb_mdl.sv``, which the tool counts at the call that
-forms the macro address, where only tree rows are ever passed. Most of the
-per-specialization points not hit belong to the copy of ``nb_csr`` that
-the resync bench (``unit/resync``) builds with parameters of its own and
-of which it drives only the resync path.
+Of the 67 copies of the 21 cover points in that data, 54 were hit. Most
+of the line and branch points not hit belong to the copy of ``nb_csr``
+that the resync bench (``unit/resync``) builds with parameters of its own
+and of which it drives only the resync path. The others are the ``else
+if`` arm that saturates a missing-HT sum at its negative limit
+(``nb_feat_mht.sv``, function ``saturate_feature``), the implicit
+``else`` of the write enable in ``nb_ram_2p.sv``, whose only user, the
+output delay line, writes in every cycle, and the tail-row branch of
+``copy_row`` in ``nb_mdl.sv``, which the tool counts at the call that
+forms the macro address, where only tree rows are ever passed.

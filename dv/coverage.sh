@@ -31,20 +31,8 @@ if [ $# -eq 0 ]; then
   fi
 fi
 
-# the counter on made-up data with a known answer
-check="$out/count_check"
-rm -rf "$check"
-mkdir -p "$check/rtl"
-printf '  `NB_COVER(cover_x, a)\n  `NB_COVER(cover_y, b)\n' >"$check/rtl/nb_a.sv"
-sed "s|@ROOT@|$check|" "$root/dv/tests/cases/coverage_points.dat" >"$check/points.dat"
-if ! python3 "$root/dv/coverage_count.py" "$check" "$check/points.dat" >"$check/count.txt" \
-    || ! diff "$root/dv/tests/cases/coverage_points.txt" "$check/count.txt"; then
-  echo "FAIL the point counter gives a wrong count on dv/tests/cases/coverage_points.dat"
-  exit 1
-fi
-
 # data of this run or of an earlier one
-rm -rf "$out/merged.dat" "$out/annotated" "$out/count.txt"
+rm -rf "$out/merged.dat" "$out/annotated" "$out/missed.txt"
 tests=$out
 if [ -n "$reuse" ] && [ -f "$reuse/stamp" ] \
     && [ "$(cat "$reuse/stamp")" = "$("$root/dv/run_tests.sh" --stamp "$@")" ]; then
@@ -81,57 +69,80 @@ if ! verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log"
   exit 1
 fi
 
-# the tool's own summary, which counts each point per specialization and bench
-if ! verilator_coverage --annotate "$out/annotated" --annotate-points "$out/merged.dat" \
-    >"$out/annotate.log" 2>&1; then
+# The annotation is written by file name alone, so a file reached by two paths would be
+# written twice and lose the points of one of them.
+others=$(grep -a -o -P '\x01f\x02[^\x01]*' "$out/merged.dat" | cut -c4- | sort -u | grep -v '^rtl/')
+if [ -n "$others" ]; then
+  echo "FAIL points in files other than rtl/ by its relative path:"
+  sed 's/^/  /' <<<"$others"
+  failed=1
+fi
+
+# The tool's summary counts each point once per module specialization and bench hierarchy.
+# The annotation threshold of 1 marks every point with a count of zero.
+if ! verilator_coverage --annotate "$out/annotated" --annotate-all --annotate-min 1 \
+    --annotate-points "$out/merged.dat" >"$out/annotate.log" 2>&1; then
   echo "FAIL verilator_coverage --annotate (see $out/annotate.log)"
   exit 1
 fi
 cat "$out/annotate.log"
-if ! python3 "$root/dv/coverage_count.py" "$root" "$out/merged.dat" >"$out/count.txt"; then
-  echo "FAIL the points of $out/merged.dat cannot be counted"
-  exit 1
+if ! grep -q "^Coverage Summary:" "$out/annotate.log"; then
+  echo "FAIL no summary in the output of verilator_coverage"
+  failed=1
 fi
 
-# hit and total points of one type, as the tool's summary or the counter gives them
-tool_points() {
-  sed -n -E "s/^ +$1 +: +[0-9.]+% \( *([0-9]+)\/ *([0-9]+)\)\$/\1 \2/p" "$out/annotate.log"
-}
-counted_points() {
-  awk -v type="$1" -v kind="$2" '$1 == "points" && $2 == type && $3 == kind {print $4, $5}' \
-    "$out/count.txt"
-}
-
-for type in line branch user; do
-  tool=$(tool_points "$type")
-  instance=$(counted_points "$type" instance)
-  if [ -z "$tool" ] || [ "$tool" != "$instance" ]; then
-    echo "FAIL the $type points counted per specialization ($instance) differ from the" \
-      "tool's summary (${tool:-none})"
-    failed=1
-  fi
-  read -r hit total <<<"$(counted_points "$type" source)"
-  if [ -z "${total:-}" ] || [ "$total" -eq 0 ]; then
-    echo "FAIL no $type coverage points"
+# line and branch totals of the summary
+for type in line branch; do
+  totals=$(sed -n -E "s/^ +$type +: +[0-9.]+% \( *([0-9]+)\/ *([0-9]+)\)\$/\1 \2/p" \
+    "$out/annotate.log")
+  if [ -z "$totals" ] || [ "$(wc -l <<<"$totals")" -ne 1 ]; then
+    echo "FAIL no single readable $type total in the summary"
     failed=1
     continue
   fi
-  percent=$(awk -v h="$hit" -v t="$total" 'BEGIN {printf "%.1f", 100 * h / t}')
-  echo "coverage $type: $hit of $total source points ($percent %)," \
-    "${instance/ / of } per specialization"
-  if [ "$type" != user ] && [ $((100 * hit)) -lt $((target * total)) ]; then
+  read -r hit total <<<"$totals"
+  if [ "$total" -eq 0 ]; then
+    echo "FAIL no $type points"
+    failed=1
+    continue
+  fi
+  echo "coverage $type: $hit of $total points"
+  if [ $((100 * hit)) -lt $((target * total)) ]; then
     echo "FAIL $type coverage under $target %"
     failed=1
   fi
 done
 
-grep -E "^missed (line|branch) " "$out/count.txt" | sed 's/^missed /coverage: not hit: /'
-if grep -q "^missed user \|^unbuilt user " "$out/count.txt"; then
-  echo "FAIL cover points never hit:"
-  grep "^missed user \|^unbuilt user " "$out/count.txt" | sed 's/^/  /'
+# source lines that carry a point never hit
+grep -H -n -E '^[%~]' "$out"/annotated/* 2>/dev/null | sed "s|^$out/annotated/||" >"$out/missed.txt"
+echo "coverage: $(wc -l <"$out/missed.txt") source lines with a point never hit, listed in" \
+  "$out/missed.txt"
+
+# Every cover point of the rtl must have a point in the annotated source, with a count above
+# zero in at least one instance.
+points=$(grep -o -H -E '`NB_COVER\( *[A-Za-z_][A-Za-z0-9_]*' rtl/*.sv | sed -E 's/:`NB_COVER\( */ /')
+if [ -z "$points" ]; then
+  echo "FAIL no NB_COVER in rtl/*.sv"
+  failed=1
+fi
+missing=0
+while read -r file name; do
+  [ -z "${file:-}" ] && continue
+  annotated="$out/annotated/$(basename "$file")"
+  point=" +point: type=user comment=$name hier="
+  if ! grep -q -E "^[-+][0-9]+$point" "$annotated" 2>/dev/null; then
+    echo "FAIL cover point $name of $file not in the annotated output"
+    missing=$((missing + 1))
+  elif ! grep -q -E "^\+[0-9]+$point" "$annotated"; then
+    echo "FAIL cover point $name of $file never hit"
+    missing=$((missing + 1))
+  fi
+done <<<"$points"
+if [ "$missing" -ne 0 ]; then
+  echo "FAIL $missing of $(wc -l <<<"$points") cover points missing or never hit"
   failed=1
 else
-  echo "coverage cover points: every one hit"
+  echo "coverage cover points: $(wc -l <<<"$points") of $(wc -l <<<"$points") hit"
 fi
 
 echo "coverage run $(($(date +%s) - start)) s"
