@@ -54,7 +54,8 @@ Line           One point per block of statements: the body of an ``always``
 Branch         Two points per ``if`` (the ``else`` arm is implicit when not
                written) and two per ``?:`` (then and else), in procedural code
                and in continuous assignments.
-User           One point per ``NB_COVER`` property of the RTL.
+User           One point per ``NB_COVER`` property of the RTL and copy of its
+               module.
 =============  ==================================================================
 
 Continuous assignments without ``?:`` carry no point. A line point counts
@@ -78,7 +79,7 @@ which each place of the source counts once, hit when any copy is hit. The summar
 ``verilator_coverage --annotate`` prints holds one line per point type,
 such as ``line : 92.5% (1090/1178)``, and ``coverage.sh`` takes the hit
 and total counts from the parentheses of the ``line`` and ``branch``
-lines. A point is hit when its merged count is above zero.
+lines.
 
 A cover point is judged from the annotated source, where
 ``--annotate-points`` writes every copy of every point on a line of its

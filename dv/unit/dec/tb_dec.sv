@@ -751,7 +751,6 @@ module tb_dec;
 
   endclass
 
-
   initial begin
     int unsigned seed;
     dec_tests    tests;
