@@ -187,7 +187,10 @@ cycle of the write, except in a write that also sets ``RESYNC`` (see
 above). A write of ``RESYNC`` with ``ENABLE`` 0 only disables the block.
 Clearing ``CTRL.ENABLE`` stops the run from the cycle after the access
 cycle of the write, so an event read in that access cycle is still read
-and gets its decision. Records held in the
+and gets its decision. For a write whose access cycle is ``a``,
+``STATUS.running`` still reads 1 in a read whose setup phase is ``a + 1``
+and reads 0 in every read whose setup phase is ``a + 2`` or later. Records
+held in the
 alignment buffers are discarded, links lose their lock, and the next
 enable waits for a new run-start resync. Events already read continue to
 their decisions. A pending commit stays pending. Because the output delay
@@ -558,6 +561,17 @@ cycle after the last row is written, ``EPOCH`` increments by one
 pending and ``COMMIT_DONE`` is set. Events read from the following cycle
 on are evaluated by the new bank and carry the new epoch.
 
+Call the cycle in which ``EPOCH`` increments ``e``. A ``STATUS`` or
+``EPOCH`` read whose setup phase is ``e`` returns the new epoch, with
+``model valid`` set and ``commit pending`` and ``copying`` clear. A read
+whose setup phase is ``e - 1`` returns the values from before the change.
+Note that an event read in ``e`` still carries the old epoch, although a
+register read set up in that cycle shows the new one. ``COMMIT_DONE``
+reads 1 from ``e + 1``, as for every cause set in ``e``. An ``INT_CAUSE``
+read that completes in ``e`` returns ``COMMIT_DONE`` as it was before the
+commit, one that completes in ``e + 1`` or later returns it set, and
+``irq_o`` rises in ``e + 1`` when the cause is enabled.
+
 The attempt aborts when the quiet window ends while the commit is pending
 and its last row has not been written. The window ends when it closes,
 when a resync restart takes effect, and when ``CTRL.ENABLE`` is cleared.
@@ -832,7 +846,11 @@ restarts at index 0 on every ``ARM``, so ``SPY_FIRST`` reads 0 and the
 first event captured is placed at index 0, whatever an earlier capture
 left. While capturing, every live event read by the link receivers,
 errored or not, is placed at the next ring index. When the ring is full
-the oldest entry is overwritten and ``SPY_FIRST`` advances. Capture stops
+the oldest entry is overwritten and ``SPY_FIRST`` advances. For an event
+with read cycle ``r``, the entry count (``SPY_STATUS`` bits 25:16) and
+``SPY_FIRST`` include it from cycle ``r + 2``. A ``SPY_STATUS`` read whose
+setup phase is ``r + 2`` or later counts the event, and one whose setup
+phase is ``r + 1`` or earlier does not. Capture stops
 on ``SPY_CTRL.STOP``, or, when ``STOP_ON_ERROR`` is set, after the first
 errored event, which is the last entry captured. No event read after the
 stop is captured. ``ARM`` while capturing restarts the capture with an
@@ -875,7 +893,14 @@ Playback
 starting ``SPY_START`` entries after the oldest, one per slot. The first
 entry is read in the second slot after the access cycle of the write, and
 slots inside the quiet window are skipped. While playback runs, live
-records are read and discarded as usual but produce no event. A replayed event carries the
+records are read and discarded as usual but produce no event. This holds
+from the first read after the access cycle of the ``PLAY`` to the read
+that takes the last entry, and it includes the quiet-window slots that the
+playback skips. A live record delivered to such a slot is discarded like
+any other, so it gives no decision, is not captured, sets no
+``EVENT_ERROR`` and is not counted by ``EVENT_COUNT``, ``ERROR_COUNT``
+or the monitor. Its flags still set the link status and
+``LINK_ERRORS`` as for every record. A replayed event carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
 and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
@@ -998,6 +1023,14 @@ Event read in the cycle ``EPOCH`` increments                evaluated by the old
                                                             only
 ``MODEL_DATA`` read ending as ``EPOCH`` increments          refused, because its first access
                                                             cycle wrote the last row
+``STATUS`` or ``EPOCH`` read set up as the epoch changes    returns the new epoch, with model valid
+                                                            set and pending and copying clear
+``INT_CAUSE`` read ending as ``EPOCH`` increments           returns ``COMMIT_DONE`` as before the
+                                                            commit, and a read ending one cycle
+                                                            later returns it set
+``SPY_STATUS`` read set up right after a captured read      counts the event when set up two or more
+                                                            cycles after its read cycle, and not
+                                                            when set up in the cycle after it
 ``SPY_CTRL`` command completing in a read cycle             acts from the next read, so an ``ARM``
                                                             does not capture the event read in its
                                                             cycle, a ``STOP`` does, and that event
@@ -1037,6 +1070,8 @@ Commit pending when a playback ends early                   the copy starts by t
                                                             cycle, and refused when only its access
                                                             cycle is, because its setup phase found
                                                             the capture still stopping
+Live record in a quiet-window slot a playback skips         read and discarded, no event, as in
+                                                            every other slot of the playback
 Resync restart during a playback                            the playback goes on, one entry per
                                                             slot, with crossings from 0 after the
                                                             restart and the new window skipped
@@ -1050,6 +1085,9 @@ Resync restart during a playback                            the playback goes on
                                                             and ``playing`` clear
 ``PLAY`` right after the write that clears ``CTRL.ENABLE``  refused, although ``STATUS.running``
                                                             still reads 1 in its setup phase
+``STATUS`` read after a write that clears ``ENABLE``        ``running`` reads 1 when set up in the
+                                                            cycle after the access cycle, and 0
+                                                            when set up two or more cycles after it
 ``MON_WINDOW`` write completing as a window starts          that window takes the old length, the
                                                             new one applies from the next window
 ``LINK_STATUS`` read set up right after a clear             shows a flag set in the access cycle of
