@@ -894,13 +894,13 @@ starting ``SPY_START`` entries after the oldest, one per slot. The first
 entry is read in the second slot after the access cycle of the write, and
 slots inside the quiet window are skipped. While playback runs, live
 records are read and discarded as usual but produce no event. This holds
-from the first read after the access cycle of the ``PLAY`` to the read
-that takes the last entry, and it includes the quiet-window slots that the
-playback skips. A live record delivered to such a slot is discarded like
-any other, so it gives no decision, is not captured, sets no
-``EVENT_ERROR`` and is not counted by ``EVENT_COUNT``, ``ERROR_COUNT``
-or the monitor. Its flags still set the link status and
-``LINK_ERRORS`` as for every record. A replayed event carries the
+for every slot read in a cycle in which ``SPY_STATUS.playing`` is set,
+and so also for the quiet-window slots that the playback skips. A live
+record delivered to such a slot is discarded like any other, so it gives
+no decision, is not captured, sets no ``EVENT_ERROR`` and is not counted
+by ``EVENT_COUNT``, ``ERROR_COUNT`` or the monitor. Its flags still set
+the link status and ``LINK_ERRORS`` as for every record. A replayed event
+carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
 and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
