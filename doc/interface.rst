@@ -187,7 +187,10 @@ cycle of the write, except in a write that also sets ``RESYNC`` (see
 above). A write of ``RESYNC`` with ``ENABLE`` 0 only disables the block.
 Clearing ``CTRL.ENABLE`` stops the run from the cycle after the access
 cycle of the write, so an event read in that access cycle is still read
-and gets its decision. Records held in the
+and gets its decision. For a write whose access cycle is ``a``,
+``STATUS.running`` still reads 1 in a read whose setup phase is ``a + 1``
+and reads 0 in every read whose setup phase is ``a + 2`` or later. Records
+held in the
 alignment buffers are discarded, links lose their lock, and the next
 enable waits for a new run-start resync. Events already read continue to
 their decisions. A pending commit stays pending. Because the output delay
@@ -515,6 +518,22 @@ rows is not visible at the ports. The active bank is never written. Only whole w
 write with ``pstrb`` other than ``4'hF`` is refused with ``pslverr`` and
 changes nothing.
 
+The shadow is an SRAM and is not cleared by reset. A shadow word that has
+not been written since reset holds whatever the SRAM holds, which is
+undefined, and a ``MODEL_DATA`` read of it returns that value. A commit
+copies such a word as it is. The event path does not depend on what the
+model holds, so every event gets its decision at the specified cycle with
+the specified valid, crossing, epoch, error and playback bits, also when
+its bank holds undefined words. Only the scores of an event evaluated by
+such a bank are undefined, and its trigger word and accept unless it is
+errored. Because an unerrored event of such a bank advances the prescale
+counters by its undefined raw results, the counters of the algorithms
+with a prescale of 2 or more are undefined after it, and with them the
+trigger word and accept of later events, until the counters are
+cleared. The trigger word, accept and due vector in the spy entry of
+such an event, the trigger word and accept of its replay and the
+monitor's raw and pass counts of its window are undefined in the same way.
+
 Commit
 ~~~~~~
 
@@ -541,6 +560,17 @@ cycle after the last row is written, ``EPOCH`` increments by one
 (wrapping at 256), ``STATUS.model_valid`` is set, the commit is no longer
 pending and ``COMMIT_DONE`` is set. Events read from the following cycle
 on are evaluated by the new bank and carry the new epoch.
+
+Call the cycle in which ``EPOCH`` increments ``e``. A ``STATUS`` or
+``EPOCH`` read whose setup phase is ``e`` returns the new epoch, with
+``model valid`` set and ``commit pending`` and ``copying`` clear. A read
+whose setup phase is ``e - 1`` returns the values from before the change.
+Note that an event read in ``e`` still carries the old epoch, although a
+register read set up in that cycle shows the new one. ``COMMIT_DONE``
+reads 1 from ``e + 1``, as for every cause set in ``e``. An ``INT_CAUSE``
+read that completes in ``e`` returns ``COMMIT_DONE`` as it was before the
+commit, one that completes in ``e + 1`` or later returns it set, and
+``irq_o`` rises in ``e + 1`` when the cause is enabled.
 
 The attempt aborts when the quiet window ends while the commit is pending
 and its last row has not been written. The window ends when it closes,
@@ -598,6 +628,10 @@ answered with ``pslverr`` and reads 0. Every access completes with
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
 the end of the transfer: the block decodes requests in the setup phase.
+The setup phase lasts exactly one cycle, as APB4 requires. A request held
+in the setup phase for more than one cycle is outside this specification,
+because the block passes a register-port request to the monitor and the
+spy once per setup cycle.
 ``prdata`` and ``pslverr`` come from flops through a mux whose select is
 registered, so no APB input reaches them in the same cycle, and they are
 0 outside the completion cycle. A read sees every earlier
@@ -715,11 +749,19 @@ Bits        Access  Meaning
 13:12       RO      locked lead
 ==========  ======  ==================================================
 
-The sticky bits are set when a record with that flag is written or
-dropped, or when the read flags it. A flag set in the access cycle of the
-write that clears it stays set. The beat-3 phase is that of the last beat
-numbered 3 after the cycle ``t`` of the run-start resync. Until the first
-such beat of a run it keeps its previous value, which is 0 after reset.
+A sticky bit is set in the cycle after a record with that flag ends,
+which is the cycle in which the record is written or dropped, and in the
+read cycle that flags a record. A bit set or cleared in cycle ``c`` reads
+its new value from cycle ``c + 1``. A write clears the bits written as 1
+in its access cycle ``A``. A bit that is set in ``A`` as well stays set,
+whether it was set before or not. A bit set in ``A - 1`` is cleared by the
+write, and a bit set in ``A + 1`` is set again after the clear. A
+``LINK_STATUS`` read returns the bits of its setup phase, so a read set up
+in ``A + 1`` shows a bit set in ``A`` and none of the bits cleared.
+
+The beat-3 phase is that of the last beat numbered 3 after the cycle
+``t`` of the run-start resync. Until the first such beat of a run it keeps
+its previous value, which is 0 after reset.
 ``LINK_ERRORS`` counts each flagged or dropped record once, even when the
 read flags it again. It stops at 65535 and only a reset clears it, so
 clearing the status bits leaves it as it is.
@@ -735,8 +777,7 @@ Bit   Cause            Set when
 0     COMMIT_DONE      a commit copy finished
 1     COMMIT_ABORT     a quiet window ended with a commit pending and
                        its last row not written
-2     LINK_ERROR       any link status bit 0 to 4 became set, in the
-                       cycle after the bit
+2     LINK_ERROR       a link status bit 0 to 4 was set while clear
 3     EVENT_ERROR      an errored live event was read
 4     RESYNC           a restart (or the run start) took effect
 5     MON_SNAPSHOT     a monitor window ended and its snapshot is ready
@@ -746,7 +787,23 @@ Bit   Cause            Set when
                        was ended early
 ====  ===============  ===============================================
 
-A cause that is set in the same cycle as its W1C clear stays set.
+A cause set in cycle ``c`` reads 1 from cycle ``c + 1``, and ``irq_o``
+rises in that cycle when the cause is enabled. A cause that is set in the
+same cycle as its W1C clear stays set. This holds for every cause.
+
+``LINK_ERROR`` is set in the cycle after a cycle in which a sticky bit 0
+to 4 of any link is set while it is clear. A set in the access cycle of a
+write that clears the bit counts as a set while clear, because the write
+clears the bit first. For a ``LINK_STATUS`` write with access cycle ``A``:
+
+* a set in ``A - 1`` of a bit already set raises nothing new, and the
+  write then clears the bit;
+* a set in ``A`` leaves the bit set and raises ``LINK_ERROR`` in ``A + 1``;
+* a set in ``A + 1`` finds the bit clear and raises ``LINK_ERROR`` in
+  ``A + 2``.
+
+The cause follows every new set by one cycle, so an error that arrives
+while software clears its flag still raises it.
 
 Monitors
 --------
@@ -789,7 +846,11 @@ restarts at index 0 on every ``ARM``, so ``SPY_FIRST`` reads 0 and the
 first event captured is placed at index 0, whatever an earlier capture
 left. While capturing, every live event read by the link receivers,
 errored or not, is placed at the next ring index. When the ring is full
-the oldest entry is overwritten and ``SPY_FIRST`` advances. Capture stops
+the oldest entry is overwritten and ``SPY_FIRST`` advances. For an event
+with read cycle ``r``, the entry count (``SPY_STATUS`` bits 25:16) and
+``SPY_FIRST`` include it from cycle ``r + 2``. A ``SPY_STATUS`` read whose
+setup phase is ``r + 2`` or later counts the event, and one whose setup
+phase is ``r + 1`` or earlier does not. Capture stops
 on ``SPY_CTRL.STOP``, or, when ``STOP_ON_ERROR`` is set, after the first
 errored event, which is the last entry captured. No event read after the
 stop is captured. ``ARM`` while capturing restarts the capture with an
@@ -832,7 +893,14 @@ Playback
 starting ``SPY_START`` entries after the oldest, one per slot. The first
 entry is read in the second slot after the access cycle of the write, and
 slots inside the quiet window are skipped. While playback runs, live
-records are read and discarded as usual but produce no event. A replayed event carries the
+records are read and discarded as usual but produce no event. This holds
+for every slot read in a cycle in which ``SPY_STATUS.playing`` is set,
+and so also for the quiet-window slots that the playback skips. A live
+record delivered to such a slot is discarded like any other, so it gives
+no decision, is not captured, sets no ``EVENT_ERROR`` and is not counted
+by ``EVENT_COUNT``, ``ERROR_COUNT`` or the monitor. Its flags still set
+the link status and ``LINK_ERRORS`` as for every record. A replayed event
+carries the
 crossing ID of the slot that reads it, its captured payload, cause bits
 and link error bits, and the epoch and bank in force at its read. Its decision uses the captured
 due vector, advances no prescale counter, is not captured and not counted
@@ -856,16 +924,27 @@ skipped as usual.
 
 A playback ends early on ``SPY_CTRL.STOP`` or when the run stops
 (``CTRL.ENABLE`` cleared). Entries not yet handed to the link receivers
-are dropped, ``SPY_STATUS.playing`` clears (in the cycle after the access
-cycle of a ``STOP``) and ``SPY_DONE`` is raised as for a complete
-playback. Entries already handed over get their decisions.
-A ``STOP`` acts from the next read, as other commands do, so an entry
-handed over in its access cycle is replayed, and a ``STOP`` completing in
-slot phase 3 drops the entry read for the next slot, which reads a live
-record. After ``CTRL.ENABLE`` is cleared no slot is read, and
-``SPY_STATUS.playing`` is 0 at the latest from the third cycle after the
-access cycle of the write. A read whose setup phase falls in that cycle or
-later reads 0, because the status is sampled in the setup phase.
+are dropped, and entries already handed over get their decisions.
+``SPY_DONE`` is set once, one cycle after ``SPY_STATUS.playing`` clears,
+as for a complete playback. A ``STOP`` acts from the next read, as other
+commands do, so an entry handed over in its access cycle is replayed, and
+a ``STOP`` completing in slot phase 3 drops the entry read for the next
+slot, which reads a live record. ``playing`` clears in the cycle after the
+access cycle of the ``STOP``.
+
+After ``CTRL.ENABLE`` is cleared no slot is read. For a write whose access
+cycle is ``a``, ``SPY_STATUS.playing`` clears in cycle ``a + 2`` and
+``INT_CAUSE.SPY_DONE`` is set in cycle ``a + 3``, whatever the slot phase
+of ``a``. The spy sees the run stopped from cycle ``a + 1`` and ends the
+playback in that cycle, which is one cycle later than a ``STOP`` with the
+same access cycle. (When ``a`` is the read cycle of an entry that is not
+the last, that entry is replayed, a ``SPY_STATUS`` read whose setup phase
+is ``a + 1`` returns ``playing`` as 1, one whose setup phase is ``a + 2``
+returns 0, and ``irq_o`` rises in ``a + 3`` when ``SPY_DONE`` is
+enabled.) When the last entry is handed over in cycle ``a`` or earlier,
+the playback has already ended as a complete one, with ``playing`` clear
+in the cycle after that read, and clearing ``ENABLE`` sets no second
+``SPY_DONE``.
 
 Ranges
 ~~~~~~
@@ -944,6 +1023,14 @@ Event read in the cycle ``EPOCH`` increments                evaluated by the old
                                                             only
 ``MODEL_DATA`` read ending as ``EPOCH`` increments          refused, because its first access
                                                             cycle wrote the last row
+``STATUS`` or ``EPOCH`` read set up as the epoch changes    returns the new epoch, with model valid
+                                                            set and pending and copying clear
+``INT_CAUSE`` read ending as ``EPOCH`` increments           returns ``COMMIT_DONE`` as before the
+                                                            commit, and a read ending one cycle
+                                                            later returns it set
+``SPY_STATUS`` read set up right after a captured read      counts the event when set up two or more
+                                                            cycles after its read cycle, and not
+                                                            when set up in the cycle after it
 ``SPY_CTRL`` command completing in a read cycle             acts from the next read, so an ``ARM``
                                                             does not capture the event read in its
                                                             cycle, a ``STOP`` does, and that event
@@ -962,7 +1049,12 @@ Event read in the cycle ``EPOCH`` increments                evaluated by the old
 ``SPY_CTRL.STOP`` as the last entry is handed over          that entry is replayed and ``SPY_DONE``
                                                             is raised once
 ``CTRL.ENABLE`` cleared during a playback                   the playback ends, later entries are
-                                                            dropped and ``SPY_DONE`` is raised
+                                                            dropped, ``playing`` clears in the
+                                                            second cycle after the access cycle and
+                                                            ``SPY_DONE`` is set in the third
+``CTRL.ENABLE`` cleared as the last entry is handed over    that entry is replayed, the playback
+                                                            ends as a complete one and ``SPY_DONE``
+                                                            is set once
 Commit pending when a playback ends early                   the copy starts by the usual window
                                                             rules, as after a complete playback
 ``SPY_CTRL`` write with two or more commands                refused, ``STOP_ON_ERROR`` unchanged
@@ -978,13 +1070,34 @@ Commit pending when a playback ends early                   the copy starts by t
                                                             cycle, and refused when only its access
                                                             cycle is, because its setup phase found
                                                             the capture still stopping
+Live record in a quiet-window slot a playback skips         read and discarded, no event, as in
+                                                            every other slot of the playback
 Resync restart during a playback                            the playback goes on, one entry per
                                                             slot, with crossings from 0 after the
                                                             restart and the new window skipped
+``ARM`` or ``READ`` as a readout or playback ends           refused when it completes in the cycle
+                                                            of the last readout beat or of the
+                                                            handover of the last replayed entry, or
+                                                            in the cycle after, because its setup
+                                                            phase finds the readout or playback
+                                                            running. One completing in the second
+                                                            cycle after is judged with ``reading``
+                                                            and ``playing`` clear
 ``PLAY`` right after the write that clears ``CTRL.ENABLE``  refused, although ``STATUS.running``
                                                             still reads 1 in its setup phase
+``STATUS`` read after a write that clears ``ENABLE``        ``running`` reads 1 when set up in the
+                                                            cycle after the access cycle, and 0
+                                                            when set up two or more cycles after it
 ``MON_WINDOW`` write completing as a window starts          that window takes the old length, the
                                                             new one applies from the next window
 ``LINK_STATUS`` read set up right after a clear             shows a flag set in the access cycle of
                                                             the clear, and not the flags cleared
+``LINK_STATUS`` clear in ``A``, flag set in ``A - 1``       the flag is cleared, and ``LINK_ERROR``
+                                                            is raised in ``A`` only if the flag was
+                                                            clear before
+``LINK_STATUS`` clear in ``A``, flag set in ``A``           the flag stays set and ``LINK_ERROR``
+                                                            is raised in ``A + 1``, also when the
+                                                            flag was set before
+``LINK_STATUS`` clear in ``A``, flag set in ``A + 1``       the flag is set again and ``LINK_ERROR``
+                                                            is raised in ``A + 2``
 ==========================================================  ========================================

@@ -1,6 +1,7 @@
 typedef class nb_link_tests;
 typedef class nb_edge_tests;
 typedef class nb_spy_tests;
+typedef class nb_epoch_tests;
 typedef class nb_spy_edge_tests;
 
 class nb_tests;
@@ -71,7 +72,8 @@ class nb_tests;
                                                  "spy_random", "spy_cancel", "link_error_meet",
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
-                                                 "spy_play_resync", "scan_reset",
+                                                 "spy_play_resync", "scan_reset", "epoch_meet",
+                                                 "partial_model", "partial_model_xinit",
                                                  "spy_read_end_meet", "spy_play_end_meet",
                                                  "spy_commit_play_end", "spy_play_run_start",
                                                  "spy_disable_play"})) begin
@@ -96,6 +98,10 @@ class nb_tests;
           "spy_play_resync": begin
         nb_spy_tests spy = new(env);
         spy.run_spy(name);
+      end
+      "epoch_meet", "partial_model", "partial_model_xinit": begin
+        nb_epoch_tests epoch = new(env);
+        epoch.run_epoch(name);
       end
       "spy_read_end_meet", "spy_play_end_meet", "spy_commit_play_end", "spy_play_run_start",
           "spy_disable_play": begin
