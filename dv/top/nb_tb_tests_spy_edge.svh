@@ -259,8 +259,12 @@ class nb_spy_edge_tests extends nb_spy_tests;
 
   // STATUS pending, copying and epoch as sampled in the given setup cycle
   task status_expect(longint setup, bit pending, bit copying, int epoch, string what);
-    nb_apb_txn txn;
+    nb_apb_txn        txn;
+    bit        [31:0] model;
     access_done(0, RegStatus, 0, setup + 1, txn);
+    env.check(env.status_at(setup, model
+              ) && model[2:1] == {copying, pending} && model[15:8] == 8'(epoch), $sformatf(
+              "%s: the commit model gives STATUS 0x%08h in cycle %0d", what, model, setup));
     env.check(txn.rdata[2:1] == {copying, pending} && txn.rdata[15:8] == 8'(epoch), $sformatf(
               "%s: STATUS 0x%08h set up in cycle %0d, expected pending %0d copying %0d epoch %0d",
               what,
