@@ -568,25 +568,25 @@ Test                             What it checks                                 
                                  captured decision, no decision falls in the window, and
                                  ``SPY_DONE`` rises two cycles after the last entry's read
 ``top_twr:spy_play_resync``      the same in the tower build                                 7
-``top:spy_read_end_meet``        ``READ`` and ``ARM`` completing in the cycle of the last    18
+``top:spy_read_end_meet``        ``READ`` and ``ARM`` completing in the cycle of the last    19
                                  readout beat and in the next are refused, two cycles
                                  later accepted
-``top_twr:spy_read_end_meet``    the same in the tower build
-``top:spy_play_end_meet``        ``READ`` and ``ARM`` completing in the read cycle of the    17
+``top_twr:spy_read_end_meet``    the same in the tower build                                 11
+``top:spy_play_end_meet``        ``READ`` and ``ARM`` completing in the read cycle of the    25
                                  last playback entry and in the next are refused, two
                                  cycles later accepted
-``top_twr:spy_play_end_meet``    the same in the tower build
-``top:spy_commit_play_end``      a pending copy starts in the cycle ``playing`` clears
+``top_twr:spy_play_end_meet``    the same in the tower build                                 10
+``top:spy_commit_play_end``      a pending copy starts in the cycle ``playing`` clears       17
                                  after a ``STOP`` in a quiet window and fills the window
                                  exactly, and one cycle later aborts and retries
-``top_twr:spy_commit_play_end``  the same in the tower build
-``top:spy_play_run_start``       ``PLAY`` set up in the cycle t of the run-start resync or   12
+``top_twr:spy_commit_play_end``  the same in the tower build                                 15
+``top:spy_play_run_start``       ``PLAY`` set up in the cycle t of the run-start resync or   15
                                  just before the run start is refused
-``top_twr:spy_play_run_start``   the same in the tower build
-``top:spy_disable_play``         ``playing`` clears two cycles and ``SPY_DONE`` three
+``top_twr:spy_play_run_start``   the same in the tower build                                 9
+``top:spy_disable_play``         ``playing`` clears two cycles and ``SPY_DONE`` three        18
                                  cycles after a disable in each slot phase of a playback,
                                  and once after a disable at its last entry
-``top_twr:spy_disable_play``     the same in the tower build
+``top_twr:spy_disable_play``     the same in the tower build                                 14
 ===============================  ==========================================================  =====
 
 Planted test bugs
