@@ -247,9 +247,12 @@ copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
-``status_clear_read`` (51 tests) passes at 4, 8 and 32 trees, in runs
-outside CI with ``-GNUM_TREES`` added to the bench file lists.
-``status_clear_read`` was run at 4 and 128 trees in both builds.
+``status_clear_read`` and the five spy tests named below (51 tests)
+passes at 4, 8 and 32 trees, in runs outside CI with ``-GNUM_TREES``
+added to the bench file lists. ``status_clear_read`` was run at 4 and 128
+trees in both builds, and so were ``spy_read_end_meet``,
+``spy_play_end_meet``, ``spy_commit_play_end``, ``spy_play_run_start`` and
+``spy_disable_play``, each with the same result at both sizes.
 ``make test`` runs them all at 128. The sizes differ in
 these tests:
 
