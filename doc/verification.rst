@@ -184,7 +184,9 @@ changes, the testbench evaluates the event of that read first, with the
 old bank, and then applies the access with the commit completed. A
 ``SPY_CTRL`` command or a ``CTRL.ENABLE`` clear that completes in a read
 cycle is likewise applied after that read, and a ``SPY_CTRL`` command that
-completes in slot phase 3 acts at the read of the next cycle. A replayed
+completes in slot phase 3 acts at the read of the next cycle. A playback
+holds a pending copy back until the cycle in which ``SPY_STATUS.playing``
+clears, and the copy can start in that cycle. A replayed
 event is evaluated by the model of the current epoch with its captured due
 vector, and it must equal its capture when no commit has completed since
 the capture was armed. The ``tready`` outputs are checked in every cycle
@@ -217,7 +219,8 @@ dropped. The spy model also predicts the status cycles. It sets
 that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
 transferred, and ``playing`` in the cycle after the read of the last entry
-or after a ``STOP``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
+or after a ``STOP``, and in the second cycle after a write that clears
+``CTRL.ENABLE``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
 later. The refusal rules use these bits, the range and ``STATUS.running``
 as they stand in the setup cycle of the command, before the read of that
 cycle, and an accepted command acts in its access cycle.
@@ -225,8 +228,7 @@ Every ``SPY_STATUS`` read that completes is compared with the model's
 ``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
-specification gives no cycle, and ``playing`` is not compared in the two
-cycles after ``CTRL.ENABLE`` is cleared in a playback. The spy tests below
+specification gives no cycle. The spy tests below
 enable only the spy causes and check ``irq_o`` against the model in every
 cycle. ``LINK_ERROR`` is predicted in
 the cycle in which the alignment model sets the status bit, after an
@@ -245,9 +247,12 @@ copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
-``status_clear_read`` (51 tests) passes at 4, 8 and 32 trees, in runs
-outside CI with ``-GNUM_TREES`` added to the bench file lists.
-``status_clear_read`` was run at 4 and 128 trees in both builds.
+``status_clear_read`` and the five spy tests named below (51 tests)
+passes at 4, 8 and 32 trees, in runs outside CI with ``-GNUM_TREES``
+added to the bench file lists. ``status_clear_read`` was run at 4 and 128
+trees in both builds, and so were ``spy_read_end_meet``,
+``spy_play_end_meet``, ``spy_commit_play_end``, ``spy_play_run_start`` and
+``spy_disable_play``, each with the same result at both sizes.
 ``make test`` runs them all at 128. The sizes differ in
 these tests:
 
@@ -566,6 +571,25 @@ Test                             What it checks                                 
                                  captured decision, no decision falls in the window, and
                                  ``SPY_DONE`` rises two cycles after the last entry's read
 ``top_twr:spy_play_resync``      the same in the tower build                                 7
+``top:spy_read_end_meet``        ``READ`` and ``ARM`` completing in the cycle of the last    19
+                                 readout beat and in the next are refused, two cycles
+                                 later accepted
+``top_twr:spy_read_end_meet``    the same in the tower build                                 11
+``top:spy_play_end_meet``        ``READ`` and ``ARM`` completing in the read cycle of the    25
+                                 last playback entry and in the next are refused, two
+                                 cycles later accepted
+``top_twr:spy_play_end_meet``    the same in the tower build                                 10
+``top:spy_commit_play_end``      a pending copy starts in the cycle ``playing`` clears       17
+                                 after a ``STOP`` in a quiet window and fills the window
+                                 exactly, and one cycle later aborts and retries
+``top_twr:spy_commit_play_end``  the same in the tower build                                 15
+``top:spy_play_run_start``       ``PLAY`` set up in the cycle t of the run-start resync or   15
+                                 just before the run start is refused
+``top_twr:spy_play_run_start``   the same in the tower build                                 9
+``top:spy_disable_play``         ``playing`` clears two cycles and ``SPY_DONE`` three        18
+                                 cycles after a disable in each slot phase of a playback,
+                                 and once after a disable at its last entry
+``top_twr:spy_disable_play``     the same in the tower build                                 14
 ===============================  ==========================================================  =====
 
 Planted test bugs

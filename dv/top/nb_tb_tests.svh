@@ -2,6 +2,7 @@ typedef class nb_link_tests;
 typedef class nb_edge_tests;
 typedef class nb_spy_tests;
 typedef class nb_epoch_tests;
+typedef class nb_spy_edge_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -72,7 +73,10 @@ class nb_tests;
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
                                                  "spy_play_resync", "scan_reset", "epoch_meet",
-                                                 "partial_model", "partial_model_xinit"})) begin
+                                                 "partial_model", "partial_model_xinit",
+                                                 "spy_read_end_meet", "spy_play_end_meet",
+                                                 "spy_commit_play_end", "spy_play_run_start",
+                                                 "spy_disable_play"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -98,6 +102,11 @@ class nb_tests;
       "epoch_meet", "partial_model", "partial_model_xinit": begin
         nb_epoch_tests epoch = new(env);
         epoch.run_epoch(name);
+      end
+      "spy_read_end_meet", "spy_play_end_meet", "spy_commit_play_end", "spy_play_run_start",
+          "spy_disable_play": begin
+        nb_spy_edge_tests spy_edge = new(env);
+        spy_edge.run_spy_edge(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
