@@ -170,7 +170,9 @@ completes.
 * The run start is not a restart. ``STATUS.running`` and ``STATUS``
   bit 4 (restart scheduled) are 0 between the run-start resync and the
   run start, unless a later resync in that interval has scheduled a
-  restart. ``INT_CAUSE.RESYNC`` is set at the run start as at every
+  restart. ``STATUS.running`` is 1 from the run-start cycle ``t +
+  RESYNC_DELAY`` on, so a read or a ``PLAY`` whose setup phase is that
+  cycle finds the run running. ``INT_CAUSE.RESYNC`` is set at the run start as at every
   restart.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
   after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
@@ -593,7 +595,9 @@ commit, the epoch and the model valid bit.
 While a commit is pending or copying, writes to ``MODEL_DATA`` are refused
 with ``pslverr``. Reads of ``MODEL_DATA`` during a copy are refused with
 ``pslverr`` and read 0. The copy runs from its start cycle to the cycle in
-which its last row is written. An access is judged in its first access
+which its last row is written. ``STATUS.copying`` follows one cycle behind:
+a read whose setup phase is the start cycle returns it as 0, and reads set
+up from the next cycle to the cycle of the last row return 1. An access is judged in its first access
 cycle, so a ``MODEL_DATA`` read whose wait state falls in the cycle of the
 last row is refused, although it completes in the cycle in which ``EPOCH``
 increments.

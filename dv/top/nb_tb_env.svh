@@ -412,7 +412,9 @@ class nb_env;
   function bit [31:0] status_now();
     bit pending;
     pending = commit.pending && cycle >= commit.pending_from;
-    return 32'(running) | 32'(pending) << 1 | 32'(commit.copying) << 2 | 32'(model_valid) << 3 |
+    // the copying bit is sampled one cycle behind the copy start
+    return 32'(running) | 32'(pending) << 1 | 32'(commit.copying && cycle > commit.copy_start) << 2 |
+        32'(model_valid) << 3 |
         32'(restart_slot >= 0) << 4 | 32'(commit.dones % 256) << 8;
   endfunction
 
