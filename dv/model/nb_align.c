@@ -529,6 +529,15 @@ void nba_status_clear(int link, int bits) {
   nba.link[link].sticky &= ~bits;
 }
 
+int nba_status_set_in(int link, long long cycle) {
+  int bits = 0;
+  int b;
+  if (link < 0 || link >= MAX_LINKS) return 0;
+  for (b = 0; b < STATUS_BITS; b++)
+    if (nba.link[link].set_cycle[b] == cycle) bits |= 1 << b;
+  return bits;
+}
+
 int nba_status_change(long long *cycle, int *link, int *fresh, int *sticky, int *errors) {
   if (nba.change_count == 0) return 0;
   *cycle = nba.change[nba.change_head].cycle;

@@ -65,6 +65,10 @@ void nba_link_status(int link, int *sticky, int *locked, int *lead, int *beat3_p
 /* write 1 to clear on the sticky bits */
 void nba_status_clear(int link, int bits);
 
+/* the sticky bits of a link whose last set was in the given cycle, whether they were clear or
+   already set then, and whether or not a clear came later */
+int nba_status_set_in(int link, long long cycle);
+
 /* status changes since the last call, oldest first: returns 0 when none is left
    each gives its cycle, the link, the bits that became set and the status after it
    a record sets its status in the cycle after its last beat, a read-side flag in its read */

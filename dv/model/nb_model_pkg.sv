@@ -58,6 +58,7 @@ package nb_model_pkg;
                                                output int locked, output int lead,
                                                output int beat3_phase, output int errors);
   import "DPI-C" function void nba_status_clear(input int link, input int bits);
+  import "DPI-C" function int nba_status_set_in(input int link, input longint cycle);
   import "DPI-C" function int nba_status_change(output longint cycle, output int link,
                                                 output int fresh, output int sticky,
                                                 output int errors);

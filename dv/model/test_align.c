@@ -328,6 +328,8 @@ static void test_saturation(void) {
   check_int("saturated", errors, 65535);
 
   /* the last record sets its flags in the cycle after its beat, the cycle of this clear */
+  check_int("flags set in the cycle of the clear", nba_status_set_in(0, c) != 0, 1);
+  check_int("no flag set in the next cycle", nba_status_set_in(0, c + 1), 0);
   nba_status_clear(0, 0x1F);
   nba_link_status(0, &sticky, &locked, &lead, &phase, &errors);
   check_int("status set in the cycle of its clear", sticky != 0, 1);

@@ -583,7 +583,7 @@ class nb_env;
       RegSpyLen: spy_len = txn.data[9:0];
       RegSpyCtrl: spy_control(txn);
       RegLinkStatus, RegLinkStatus + 4, RegLinkStatus + 8, RegLinkStatus + 12:
-      nba_status_clear(int'(txn.addr - RegLinkStatus) / 4, int'(txn.data[4:0]));
+      link_status_clear(int'(txn.addr - RegLinkStatus) / 4, int'(txn.data[4:0]), txn.done_cycle);
       RegCtrl: begin
         if (txn.data[0] && !enabled) begin
           enabled = 1;
@@ -733,10 +733,24 @@ class nb_env;
         change_cycle, link, fresh, sticky, errors
     )) begin
       if (fresh != 0) begin
-        link_error_at.push_back(change_cycle + 1);
+        link_error_later(change_cycle + 1);
         link_error_last = change_cycle;
       end
     end
+  endfunction
+
+  // A flag set in the access cycle of the clear keeps its bit and counts as a set while clear,
+  // so it raises LINK_ERROR in the next cycle even when the bit was already set.
+  function void link_status_clear(int link, int bits, longint at);
+    if ((bits & nba_status_set_in(link, at)) != 0) link_error_later(at + 1);
+    nba_status_clear(link, bits);
+  endfunction
+
+  function void link_error_later(longint at);
+    int index;
+    index = link_error_at.size();
+    while (index > 0 && link_error_at[index-1] > at) index--;
+    link_error_at.insert(index, at);
   endfunction
 
   // LINK_STATUS and LINK_ERRORS as the alignment model has them

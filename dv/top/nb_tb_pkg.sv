@@ -12,4 +12,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_link.svh"
   `include "nb_tb_tests_edge.svh"
   `include "nb_tb_tests_spy.svh"
+  `include "nb_tb_tests_clear.svh"
 endpackage

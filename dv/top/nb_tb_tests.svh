@@ -1,6 +1,7 @@
 typedef class nb_link_tests;
 typedef class nb_edge_tests;
 typedef class nb_spy_tests;
+typedef class nb_clear_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -70,7 +71,8 @@ class nb_tests;
                                                  "spy_random", "spy_cancel", "link_error_meet",
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
-                                                 "spy_play_resync", "scan_reset"})) begin
+                                                 "spy_play_resync", "scan_reset",
+                                                 "link_clear_race", "cause_clear_race"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -92,6 +94,10 @@ class nb_tests;
           "spy_play_resync": begin
         nb_spy_tests spy = new(env);
         spy.run_spy(name);
+      end
+      "link_clear_race", "cause_clear_race": begin
+        nb_clear_tests clears = new(env);
+        clears.run_clear(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
