@@ -72,7 +72,7 @@ class nb_tests;
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
                                                  "spy_play_resync", "scan_reset",
-                                                 "link_clear_race", "cause_clear_race"})) begin
+                                                 "link_clear_set", "cause_clear_set"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -95,7 +95,7 @@ class nb_tests;
         nb_spy_tests spy = new(env);
         spy.run_spy(name);
       end
-      "link_clear_race", "cause_clear_race": begin
+      "link_clear_set", "cause_clear_set": begin
         nb_clear_tests clears = new(env);
         clears.run_clear(name);
       end

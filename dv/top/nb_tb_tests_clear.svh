@@ -6,7 +6,7 @@ class nb_clear_tests extends nb_tests;
   localparam int SpyEntries = 4;
   localparam int Probe = 2;
 
-  bit       irq_seen  [longint];
+  bit       irq_seen[longint];
   bit [7:0] model_seen[longint];
   int       cases;
 
@@ -16,8 +16,8 @@ class nb_clear_tests extends nb_tests;
 
   task run_clear(string name);
     case (name)
-      "link_clear_race": link_clear_race();
-      "cause_clear_race": cause_clear_race();
+      "link_clear_set":  link_clear_set();
+      "cause_clear_set": cause_clear_set();
       default: begin
         $display("TEST FAILED: unknown clear test %s", name);
         $fatal(1, "unknown test");
@@ -77,7 +77,8 @@ class nb_clear_tests extends nb_tests;
     env.apb.push(txn);
     wait (txn.done);
     env.check(txn.done_cycle == target, $sformatf(
-              "access to 0x%03h completed in cycle %0d, planned %0d", addr, txn.done_cycle, target));
+              "access to 0x%03h completed in cycle %0d, planned %0d", addr, txn.done_cycle, target
+              ));
   endtask
 
   // irq_o against the expected level in every cycle of a range, one failure for the range
@@ -100,26 +101,28 @@ class nb_clear_tests extends nb_tests;
         match = match && irq_seen[c] == level;
       end
     end
-    env.check(match, $sformatf(
-              "%s: irq_o in cycles %0d to %0d was %s, expected %s", what, first, last, seen, expected
-              ));
+    env.check(
+        match, $sformatf(
+        "%s: irq_o in cycles %0d to %0d was %s, expected %s", what, first, last, seen, expected));
   endfunction
 
-  // reset, a model committed in the first window, and traffic on every link from then on
-  task clear_setup(int mon_window);
+  // Reset and traffic on every link from the run start. With a model, the first window commits
+  // it. Without one, every event is errored with the model cause, which the link status ignores.
+  task clear_setup(int mon_window, bit commit);
     reset_block(0);
     timing(OrbitSlots, WindowStart, WindowLen, 0, LinkEnAll);
     env.load_sine();
     decision_setup(0);
     env.write(RegMonWindow, mon_window);
-    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_2.hex"));
+    if (commit)
+      env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_2.hex"));
     env.lead = '{0, 2, 1, 3};
     env.send_links = LinkEnAll;
     env.first_slot = 0;
     env.last_slot = 40 * OrbitSlots;
     env.board.keep = 0;
-    env.start_run(0, 1);
-    while (env.commit.dones != 1) env.wait_cycles(1);
+    env.start_run(0, commit);
+    while (env.commit.dones != int'(commit)) env.wait_cycles(1);
     fork
       record();
     join_none
@@ -132,17 +135,18 @@ class nb_clear_tests extends nb_tests;
     env.stop_run();
     env.drain();
     print_summary();
-    check_latency();
+    // with no model committed every event is errored, and the histogram takes no errored event
+    if (env.commit.dones != 0) check_latency();
     counters_check();
   endtask
 
   // A LINK_STATUS clear whose access cycle A meets a record that sets the same flag in A - 1, A
   // or A + 1, with the bit set or clear before. Link 0 has lead 0, so a record of slot s sets its
   // flag in the cycle after its last beat, base + 4s - 1, and a late record one slot later.
-  task link_clear_race();
+  task link_clear_set();
     fault_e kinds[4] = '{FaultBeatId, FaultSkipBeat, FaultMisalign, FaultLate};
     int     flags[4] = '{0, 1, 2, 3};
-    clear_setup(0);
+    clear_setup(0, 0);
     foreach (kinds[k])
       for (int prior = 1; prior >= 0; prior--)
         for (int delta = -1; delta <= 1; delta++) link_clear_case(kinds[k], flags[k], prior, delta);
@@ -166,12 +170,18 @@ class nb_clear_tests extends nb_tests;
     string            what;
     cases++;
     mask = 32'(1) << flag;
-    what = $sformatf("LINK_STATUS bit %0d %s before, set in A%s", flag, prior ? "set" : "clear",
-                     offset_text(delta));
+    what = $sformatf(
+        "LINK_STATUS bit %0d %s before, set in A%s",
+        flag,
+        prior ? "set" : "clear",
+        offset_text(
+            delta
+        )
+    );
     slot = free_slot(now_slot() + 20, 12);
     if (prior) fault_at(slot - 8, 0, kind);
     fault_at(slot, 0, kind);
-    set_cycle = slot_cycle(slot) - 1 + (kind == FaultLate ? 4 : 0);
+    set_cycle   = slot_cycle(slot) - 1 + (kind == FaultLate ? 4 : 0);
     clear_cycle = set_cycle - delta;
 
     // start from a clear status and no cause
@@ -191,12 +201,10 @@ class nb_clear_tests extends nb_tests;
               "%s: LINK_STATUS 0x%08h before the clear", what, txn.rdata));
     access_exact(0, RegLinkErrors, 0, clear_cycle - 3, txn);
     errors_before = int'(txn.rdata[15:0]);
-    env.check(errors_before == env.link_errors(0), $sformatf(
-              "%s: LINK_ERRORS %0d before the clear, model %0d",
-              what,
-              errors_before,
-              env.link_errors(0)
-              ));
+    env.check(
+        errors_before == env.link_errors(0), $sformatf(
+        "%s: LINK_ERRORS %0d before the clear, model %0d", what, errors_before, env.link_errors(0)
+        ));
 
     // the clear, and a read set up in the next cycle
     wait (env.cycle >= clear_cycle - 2);
@@ -206,8 +214,7 @@ class nb_clear_tests extends nb_tests;
     env.apb.push(clear);
     env.apb.push(status);
     wait (status.done);
-    env.check(clear.done_cycle == clear_cycle && status.start_cycle == clear_cycle + 1,
-              $sformatf(
+    env.check(clear.done_cycle == clear_cycle && status.start_cycle == clear_cycle + 1, $sformatf(
               "%s: clear completed in cycle %0d and read set up in %0d, planned %0d and %0d",
               what,
               clear.done_cycle,
@@ -219,7 +226,9 @@ class nb_clear_tests extends nb_tests;
     env.check(nba_status_set_in(0, set_cycle) == mask, $sformatf(
               "%s: the model set bits 0x%02h in cycle %0d, planned bit %0d",
               what,
-              nba_status_set_in(0, set_cycle),
+              nba_status_set_in(
+                  0, set_cycle
+              ),
               set_cycle,
               flag
               ));
@@ -270,39 +279,39 @@ class nb_clear_tests extends nb_tests;
               what, ": LINK_ERROR left after the driver"});
   endtask
 
-  // back-to-back reads that complete in the cycles before and after the cause becomes visible
+  // back-to-back reads that complete in the cycles before and after the set cycle
   task cause_probe(int cause, longint set_cycle, string name);
     nb_apb_txn early;
     nb_apb_txn late;
     longint    rise;
     string     what;
     cases++;
-    rise = visible_from(cause, set_cycle);
+    rise = set_cycle + 1;
     what = $sformatf("%s set in cycle %0d, read with no clear", name, set_cycle);
-    env.check(env.cycle <= rise - 4, {what, ": planned too late"});
-    wait (env.cycle >= rise - 3);
+    env.check(env.cycle <= rise - 5, {what, ": planned too late"});
+    wait (env.cycle >= rise - 4);
     env.check(!env.apb.busy(), {what, ": bus busy ahead of the reads"});
     early = transfer(0, RegIntCause, 0);
     late  = transfer(0, RegIntCause, 0);
     env.apb.push(early);
     env.apb.push(late);
     wait (late.done);
-    env.check(early.done_cycle == rise - 1 && late.done_cycle == rise + 1, $sformatf(
+    env.check(early.done_cycle == rise - 2 && late.done_cycle == rise, $sformatf(
               "%s: reads completed in cycles %0d and %0d, planned %0d and %0d",
               what,
               early.done_cycle,
               late.done_cycle,
-              rise - 1,
-              rise + 1
+              rise - 2,
+              rise
               ));
     env.check(!early.rdata[cause] && late.rdata[cause], $sformatf(
               "%s: INT_CAUSE bit %0d reads %0d in cycle %0d and %0d in cycle %0d",
               what,
               cause,
               early.rdata[cause],
-              rise - 1,
+              rise - 2,
               late.rdata[cause],
-              rise + 1
+              rise
               ));
     wait (env.cycle >= set_cycle + 6);
     irq_check(set_cycle - 3, set_cycle + 5, rise, -1, what);
@@ -319,13 +328,9 @@ class nb_clear_tests extends nb_tests;
     env.write(RegIntCause, 32'(1) << cause);
   endtask
 
-  // a cause set in cycle c reads 1 and drives irq_o from cycle c + 1
-  function longint visible_from(int cause, longint set_cycle);
-    return set_cycle + 1;
-  endfunction
-
   // An INT_CAUSE clear with its access cycle delta cycles from the cycle in which the model sets
-  // the cause. A set in the access cycle or later stays set. A delta of Probe places no clear and
+  // the cause. A cause set in cycle c reads 1 and drives irq_o from c + 1, and a set in the
+  // access cycle of the clear or later stays set. A delta of Probe places no clear and
   // reads INT_CAUSE in the cycles before and after the cause becomes visible instead.
   task cause_clear(int cause, longint set_cycle, int delta, string name);
     nb_apb_txn txn;
@@ -339,7 +344,7 @@ class nb_clear_tests extends nb_tests;
     end
     cases++;
     clear_cycle = set_cycle + delta;
-    rise = visible_from(cause, set_cycle);
+    rise = set_cycle + 1;
     keep = delta <= 0;
     what = $sformatf("%s set in cycle %0d, cleared in %s", name, set_cycle, offset_text(delta));
     if (env.verbose) $display("cycle %0d: %s", env.cycle, what);
@@ -374,8 +379,8 @@ class nb_clear_tests extends nb_tests;
   // clear one cycle before, in and one cycle after it, and reads with no clear. Orbit k starts
   // with a snapshot, has an errored event and a spy capture and playback, completes the commit
   // that the window of orbit k - 1 aborted, and aborts the next one. Restarts come last.
-  task cause_clear_race();
-    clear_setup(1);
+  task cause_clear_set();
+    clear_setup(1, 1);
     for (int k = 1; k <= 5; k++) begin
       if (k <= 4) snapshot_case(k, k - 2);
       if (k <= 4) event_error_case(k - 2);
@@ -400,7 +405,9 @@ class nb_clear_tests extends nb_tests;
               "the model's snapshot changes in cycle %0d, orbit %0d starts in %0d",
               set_cycle,
               k,
-              slot_cycle(OrbitSlots * k)
+              slot_cycle(
+                  OrbitSlots * k
+              )
               ));
     cause_clear(IrqMonSnapshot, set_cycle, delta, "MON_SNAPSHOT");
   endtask
@@ -432,7 +439,9 @@ class nb_clear_tests extends nb_tests;
     env.check(set_cycle == slot_cycle(slot + 6) + LatencySpec + 1, $sformatf(
               "the model stops in cycle %0d, the read of the STOP's slot is in %0d",
               env.spy_stop_due,
-              slot_cycle(slot + 6)
+              slot_cycle(
+                  slot + 6
+              )
               ));
     cause_clear(IrqSpyStopped, set_cycle, delta, "SPY_STOPPED");
     env.check(env.spy_stopped_cycles[$] == set_cycle, "the model raised SPY_STOPPED elsewhere");

@@ -36,5 +36,5 @@ TOP_TESTS += top:spy_arm_drain
 TOP_TESTS += top:spy_ring_restart
 TOP_TESTS += top:spy_status_end
 TOP_TESTS += top:spy_play_resync
-TOP_TESTS += top:link_clear_race
-TOP_TESTS += top:cause_clear_race
+TOP_TESTS += top:link_clear_set
+TOP_TESTS += top:cause_clear_set

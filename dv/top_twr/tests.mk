@@ -25,5 +25,5 @@ TOP_TESTS += top_twr:spy_arm_drain
 TOP_TESTS += top_twr:spy_ring_restart
 TOP_TESTS += top_twr:spy_status_end
 TOP_TESTS += top_twr:spy_play_resync
-TOP_TESTS += top_twr:link_clear_race
-TOP_TESTS += top_twr:cause_clear_race
+TOP_TESTS += top_twr:link_clear_set
+TOP_TESTS += top_twr:cause_clear_set
