@@ -206,7 +206,9 @@ cycles after ``CTRL.ENABLE`` is cleared in a playback. The spy tests below
 enable only the spy causes and check ``irq_o`` against the model in every
 cycle. ``LINK_ERROR`` is predicted in
 the cycle in which the alignment model sets the status bit, after an
-``INT_CAUSE`` clear of the same cycle.
+``INT_CAUSE`` clear of the same cycle. A ``LINK_STATUS`` clear whose access
+cycle is the set cycle of a bit that it writes as 1 predicts it in the
+next cycle as well, whether the bit was set before or not.
 
 The top-level testbench takes the tree count as its ``NUM_TREES``
 parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
@@ -389,6 +391,14 @@ Test                         What it checks                                     
                              cycle before, in and one cycle after the cycle in which
                              it is set
 ``top_twr:commit_edges``     the same in the tower build                                14
+``top:cause_clear_set``      an ``INT_CAUSE`` clear completing one cycle before, in     12
+                             and one cycle after the cycle in which the bench sets
+                             each cause but ``LINK_ERROR``, and reads around that
+                             cycle, with only that cause enabled. The cause reads set
+                             and drives ``irq_o`` from the cycle after its set,
+                             checked in every cycle, and stays set unless the clear
+                             completed after the set
+``top_twr:cause_clear_set``  the same in the tower build                                11
 ===========================  =========================================================  =====
 
 Link tests
@@ -459,6 +469,12 @@ Test                                  What it checks                            
                                       alignment model has it at the end of t, and the record is
                                       counted once
 ``top_twr:status_clear_read``         the same in the tower build                                 9
+``top:link_clear_set``                a ``LINK_STATUS`` clear in cycle A of a flag that a record  4.3
+                                      sets in A-1, A or A+1, set or clear before, with ``irq_o``
+                                      in every cycle around A, the read set up in A+1,
+                                      ``INT_CAUSE`` and ``LINK_ERRORS``, then a driver's clear
+                                      that must leave no flag set without an interrupt
+``top_twr:link_clear_set``            the same in the tower build                                 4.2
 ``top:beat3_phase``                   ``LINK_STATUS`` after reset and a beat 3 sent while         1
                                       disabled before any run start, the beat-3 phase of a link
                                       outside ``LINK_EN`` after a beat 3 in each slot phase of a

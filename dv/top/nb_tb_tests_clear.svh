@@ -146,6 +146,8 @@ class nb_clear_tests extends nb_tests;
   task link_clear_set();
     fault_e kinds[4] = '{FaultBeatId, FaultSkipBeat, FaultMisalign, FaultLate};
     int     flags[4] = '{0, 1, 2, 3};
+    // each of the 24 placements reports at most 6 errors
+    if (env.max_errors < 150) env.max_errors = 150;
     clear_setup(0, 0);
     foreach (kinds[k])
       for (int prior = 1; prior >= 0; prior--)
@@ -380,6 +382,8 @@ class nb_clear_tests extends nb_tests;
   // with a snapshot, has an errored event and a spy capture and playback, completes the commit
   // that the window of orbit k - 1 aborted, and aborts the next one. Restarts come last.
   task cause_clear_set();
+    // each of the 28 placements reports at most 4 errors
+    if (env.max_errors < 120) env.max_errors = 120;
     clear_setup(1, 1);
     for (int k = 1; k <= 5; k++) begin
       if (k <= 4) snapshot_case(k, k - 2);
