@@ -481,7 +481,7 @@ class nb_clear_tests extends nb_tests;
               "the model finished the copy in another cycle");
   endtask
 
-  // A commit requested five slots before the window of orbit k closes cannot start, so the window
+  // A commit requested two slots before the window of orbit k closes cannot start, so the window
   // ends with it pending. The model aborts at the read of the first slot after the window.
   task abort_case(int k, int delta);
     longint close;
@@ -491,7 +491,7 @@ class nb_clear_tests extends nb_tests;
               "slot %0d does not end a window", close));
     cause_prepare(IrqCommitAbort);
     aborts = env.commit.aborts;
-    command_at(RegCtrl, CtrlEnable | CtrlCommit, close - 5, 1);
+    command_at(RegCtrl, CtrlEnable | CtrlCommit, close - 2, 1);
     env.check(env.commit.pending && !env.commit.copying, "the commit is not pending");
     cause_clear(IrqCommitAbort, slot_cycle(close), delta, "COMMIT_ABORT");
     env.check(env.commit.aborts == aborts + 1 && env.commit.pending,
