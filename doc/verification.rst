@@ -223,9 +223,12 @@ copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
-``status_clear_read`` (51 tests) passes at 4, 8 and 32 trees, in runs
-outside CI with ``-GNUM_TREES`` added to the bench file lists.
-``status_clear_read`` was run at 4 and 128 trees in both builds.
+``status_clear_read``, ``link_clear_set`` and ``cause_clear_set`` (51
+tests) passes at 4, 8 and 32 trees, in runs outside CI with
+``-GNUM_TREES`` added to the bench file lists. ``status_clear_read`` was
+run at 4 and 128 trees in both builds. ``link_clear_set`` and
+``cause_clear_set`` were run at 8 and 128 trees in both builds and gave
+the same results at both sizes.
 ``make test`` runs them all at 128. The sizes differ in
 these tests:
 
