@@ -333,7 +333,7 @@ class nb_clear_tests extends nb_tests;
   // An INT_CAUSE clear with its access cycle delta cycles from the cycle in which the model sets
   // the cause. A cause set in cycle c reads 1 and drives irq_o from c + 1, and a set in the
   // access cycle of the clear or later stays set. A delta of Probe places no clear and
-  // reads INT_CAUSE in the cycles before and after the cause becomes visible instead.
+  // reads INT_CAUSE in the cycles before and after the set cycle instead.
   task cause_clear(int cause, longint set_cycle, int delta, string name);
     nb_apb_txn txn;
     longint    clear_cycle;
