@@ -3,6 +3,7 @@ typedef class nb_edge_tests;
 typedef class nb_spy_tests;
 typedef class nb_epoch_tests;
 typedef class nb_spy_edge_tests;
+typedef class nb_clear_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -76,7 +77,8 @@ class nb_tests;
                                                  "partial_model", "partial_model_xinit",
                                                  "spy_read_end_meet", "spy_play_end_meet",
                                                  "spy_commit_play_end", "spy_play_run_start",
-                                                 "spy_disable_play"})) begin
+                                                 "spy_disable_play", "link_clear_set",
+                                                 "cause_clear_set"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -107,6 +109,10 @@ class nb_tests;
           "spy_disable_play": begin
         nb_spy_edge_tests spy_edge = new(env);
         spy_edge.run_spy_edge(name);
+      end
+      "link_clear_set", "cause_clear_set": begin
+        nb_clear_tests clears = new(env);
+        clears.run_clear(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();

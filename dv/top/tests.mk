@@ -44,3 +44,5 @@ TOP_TESTS += top:spy_play_end_meet
 TOP_TESTS += top:spy_commit_play_end
 TOP_TESTS += top:spy_play_run_start
 TOP_TESTS += top:spy_disable_play
+TOP_TESTS += top:link_clear_set
+TOP_TESTS += top:cause_clear_set

@@ -33,3 +33,5 @@ TOP_TESTS += top_twr:spy_play_end_meet
 TOP_TESTS += top_twr:spy_commit_play_end
 TOP_TESTS += top_twr:spy_play_run_start
 TOP_TESTS += top_twr:spy_disable_play
+TOP_TESTS += top_twr:link_clear_set
+TOP_TESTS += top_twr:cause_clear_set
