@@ -447,12 +447,17 @@ data go from the APB ports to ``nb_mon``, ``nb_spy`` and the sine table
 without passing through ``nb_csr``. In the setup phase every register
 holder decodes the held address and registers its read data and its
 refusal: ``nb_csr`` for its own registers, ``nb_mon`` and the register
-block of ``nb_spy`` in every cycle, and each slice of the sine table for
-the entry that bits 9:2 select. ``nb_csr`` registers in the same cycle
-which of them answers, and in the first access cycle drives the selected
-flop to ``prdata`` and the OR of the refusals of the selected holder to
-``pslverr``. No APB input reaches ``prdata`` or ``pslverr`` in the same
-cycle.
+block of ``nb_spy``, and each slice of the sine table for the entry that
+bits 9:2 select. ``nb_mon`` loads these flops only in the setup phase of
+an access to its range, and the sine slices only in that of a read of the
+table. ``nb_csr`` gives them a load strobe for that cycle, decoded from the
+same terms as the registered request, and the flops hold their answer
+otherwise. The strobes pass ``nb_csr`` from the APB ports and end at flop
+enables. The register block of ``nb_spy`` loads its flops in every cycle.
+``nb_csr`` registers in the same cycle which of them answers, and in the
+first access cycle drives the selected flop to ``prdata`` and the OR of
+the refusals of the selected holder to ``pslverr``. No APB input
+reaches ``prdata`` or ``pslverr`` in the same cycle.
 
 ``nb_mon`` and ``nb_spy`` get a request strobe in the completion cycle
 of each access to their range and act on a write there, with the held

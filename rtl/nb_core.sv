@@ -108,6 +108,7 @@ module nb_core
   logic                                                    sine_we;
   logic         [  SineIndexWidth-1:0]                     sine_addr;
   logic         [       SineWidth-1:0]                     sine_wdata;
+  logic                                                    sine_read;
   logic         [       SineWidth-1:0]                     sine_rdata;
   logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear;
 
@@ -174,6 +175,7 @@ module nb_core
   algo_vec_t                                               pass;
 
   // monitor and spy registers
+  logic                                                    mon_setup;
   logic                                                    mon_req;
   logic         [    ApbDataWidth-1:0]                     mon_rdata;
   logic                                                    mon_err;
@@ -240,6 +242,7 @@ module nb_core
       .sine_we_o          (sine_we),
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
+      .sine_read_o        (sine_read),
       .sine_rdata_i       (sine_rdata),
       .shd_req_o          (shd_req),
       .shd_write_o        (shd_write),
@@ -267,6 +270,7 @@ module nb_core
       .commit_done_i      (commit_done),
       .commit_abort_i     (commit_abort),
       .abort_count_i      (abort_count),
+      .mon_setup_o        (mon_setup),
       .mon_req_o          (mon_req),
       .mon_rdata_i        (mon_rdata),
       .mon_err_i          (mon_err),
@@ -391,6 +395,7 @@ module nb_core
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),
+      .sine_read_i   (sine_read),
       .sine_raddr_i  (apb_paddr_i[2+:SineIndexWidth]),
       .sine_rdata_o  (sine_rdata),
       .fv_valid_o    (fv_valid),
@@ -475,6 +480,7 @@ module nb_core
       .dec_playback_i(early.playback),
       .raw_i         (raw),
       .pass_i        (pass),
+      .reg_setup_i   (mon_setup),
       .reg_req_i     (mon_req),
       .reg_write_i   (apb_pwrite_i),
       .reg_addr_i    (apb_paddr_i),

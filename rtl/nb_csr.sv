@@ -47,6 +47,7 @@ module nb_csr
     output logic                                                    sine_we_o,
     output logic         [  SineIndexWidth-1:0]                     sine_addr_o,
     output logic         [       SineWidth-1:0]                     sine_wdata_o,
+    output logic                                                    sine_read_o,
     input  logic         [       SineWidth-1:0]                     sine_rdata_i,
     // shadow model
     output logic                                                    shd_req_o,
@@ -77,6 +78,7 @@ module nb_csr
     input  logic                                                    commit_abort_i,
     input  logic         [ AbortCountWidth-1:0]                     abort_count_i,
     // monitor and spy registers
+    output logic                                                    mon_setup_o,
     output logic                                                    mon_req_o,
     input  logic         [    ApbDataWidth-1:0]                     mon_rdata_i,
     input  logic                                                    mon_err_i,
@@ -641,6 +643,7 @@ module nb_csr
     assign sine_we_o      = sine_we_q;
     assign sine_addr_o    = sine_addr_q;
     assign sine_wdata_o   = sine_wdata_q;
+    assign sine_read_o    = access_next && !apb_pwrite_i && (reg_sel == RegSine);
 
   end else begin : g_no_features
 
@@ -649,10 +652,14 @@ module nb_csr
     assign sine_we_o      = 1'b0;
     assign sine_addr_o    = '0;
     assign sine_wdata_o   = '0;
+    assign sine_read_o    = 1'b0;
 
   end
 
   // monitor and spy registers
+  // The monitor and the sine table load their answer flops only in the setup phase of an access
+  // to them, on the same decode as the registered request and answer select.
+  assign mon_setup_o = access_next && (reg_sel == RegMon);
   assign mon_req_o = mon_req_q;
   assign spy_req_o = spy_req_q;
 

@@ -20,6 +20,7 @@ module nb_feat
     input  logic                              sine_we_i,
     input  logic         [SineIndexWidth-1:0] sine_addr_i,
     input  logic         [     SineWidth-1:0] sine_wdata_i,
+    input  logic                              sine_read_i,
     input  logic         [SineIndexWidth-1:0] sine_raddr_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic         [     SineWidth-1:0] sine_rdata_o,
@@ -88,6 +89,7 @@ module nb_feat
           .write_data_i  (sine_wdata_i[slice*SineSliceWidth+:SineSliceWidth]),
           .lookup_index_i(lookup_index),
           .lookup_data_o (lookup_slice[slice]),
+          .read_i        (sine_read_i),
           .read_index_i  (sine_raddr_i),
           .read_data_o   (read_slice[slice])
       );
@@ -220,6 +222,7 @@ module nb_feat
 
     `NB_ASSERT_INIT(no_latency, LatFeatTwr == 0)
     `NB_ASSERT_NEVER(no_sine_write, sine_we_i)
+    `NB_ASSERT_NEVER(no_sine_read, sine_read_i)
 
   end
 

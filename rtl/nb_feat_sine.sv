@@ -10,6 +10,7 @@ module nb_feat_sine
     input  logic [SineSliceWidth-1:0]                     write_data_i,
     input  logic [  NumSineReads-1:0][SineIndexWidth-1:0] lookup_index_i,
     output logic [  NumSineReads-1:0][SineSliceWidth-1:0] lookup_data_o,
+    input  logic                                          read_i,
     input  logic [SineIndexWidth-1:0]                     read_index_i,
     output logic [SineSliceWidth-1:0]                     read_data_o
 );
@@ -40,14 +41,14 @@ module nb_feat_sine
 
   assign lookup_data_o = lookup_q;
 
-  // register readback
+  // register readback, loaded in the setup phase of a read
   // A write that lands in the setup phase of a read is forwarded, so the read sees the new entry.
   assign forward = write_i && (write_index_i == read_index_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= '0;
-    end else begin
+    end else if (read_i) begin
       read_q <= forward ? write_data_i : table_q[read_index_i];
     end
   end
@@ -57,7 +58,9 @@ module nb_feat_sine
   // assertions
   `NB_ASSERT_KNOWN(write_known, write_i)
   `NB_ASSERT(write_fields_known, write_i |-> !$isunknown({write_index_i, write_data_i}))
-  `NB_ASSERT(read_matches_entry, read_data_o == table_q[$past(read_index_i)])
+  `NB_ASSERT_KNOWN(read_known, read_i)
+  `NB_ASSERT(read_matches_entry, $past(read_i) |-> read_data_o == table_q[$past(read_index_i)])
+  `NB_ASSERT(read_held, !$past(read_i) |-> $stable(read_data_o))
   `NB_ASSERT_INIT(index_fits, SineEntries == (1 << SineIndexWidth))
   `NB_ASSERT_INIT(slices_fill, NumSineSlices * SineSliceWidth == SineWidth)
 

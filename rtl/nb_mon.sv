@@ -19,6 +19,7 @@ module nb_mon
     input  algo_vec_t                    raw_i,
     input  algo_vec_t                    pass_i,
     // registers
+    input  logic                         reg_setup_i,
     input  logic                         reg_req_i,
     input  logic                         reg_write_i,
     input  logic      [ApbAddrWidth-1:0] reg_addr_i,
@@ -252,7 +253,7 @@ module nb_mon
     end
   end
 
-  // register read, answered from flops loaded in the setup phase
+  // register read, answered from flops loaded in the setup phase of a request
   always_comb begin
     rdata = '0;
     unique case (reg_sel)
@@ -270,7 +271,7 @@ module nb_mon
     if (!rst_ni) begin
       rdata_q <= '0;
       err_q   <= 1'b0;
-    end else begin
+    end else if (reg_setup_i) begin
       rdata_q <= rdata;
       err_q   <= reg_sel == RegNone;
     end
@@ -281,7 +282,9 @@ module nb_mon
   assign snapshot_o  = snapshot_q;
 
   // checks
+  `NB_ASSERT(setup_in_range, reg_setup_i |-> (reg_addr_i >> RangeShift) == (AddrBase >> RangeShift))
   `NB_ASSERT(request_in_range, reg_req_i |-> (reg_addr_i >> RangeShift) == (AddrBase >> RangeShift))
+  `NB_ASSERT(request_after_setup, reg_req_i |-> $past(reg_setup_i))
   `NB_ASSERT(slot_while_running, slot_start_i |-> running_i)
   `NB_ASSERT(restart_at_crossing_zero, restart_i |-> slot_start_i && (crossing_i == '0))
   `NB_ASSERT(pass_needs_raw, dec_valid_i |-> (pass_i & ~raw_i) == '0)
@@ -294,7 +297,7 @@ module nb_mon
   `NB_ASSERT(held_address_answered, reg_req_i |-> reg_err_o == (reg_sel == RegNone))
   `NB_ASSERT_KNOWN(decision_known, dec_valid_i ? {dec_error_i, dec_playback_i, raw_i, pass_i} : '0)
   `NB_ASSERT_KNOWN(counters_known, counting_q ? {events_q, errors_q, raw_q, pass_q} : '0)
-  `NB_ASSERT_KNOWN(request_known, reg_req_i)
+  `NB_ASSERT_KNOWN(request_known, {reg_setup_i, reg_req_i})
   `NB_ASSERT_KNOWN(read_data_known, reg_req_i ? {reg_rdata_o, reg_err_o} : '0)
   `NB_ASSERT_KNOWN(snapshot_known, snapshot_o)
   `NB_COVER(decision_at_boundary, mark.start && live)

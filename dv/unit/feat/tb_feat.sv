@@ -43,6 +43,7 @@ module tb_feat;
   logic sine_we = 1'b0;
   logic [SineIndexWidth-1:0] sine_addr = '0;
   logic [SineWidth-1:0] sine_wdata = '0;
+  logic sine_read = 1'b0;
   logic [SineIndexWidth-1:0] sine_raddr = '0;
 
   logic twr_valid = 1'b0;
@@ -102,6 +103,7 @@ module tb_feat;
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),
+      .sine_read_i   (sine_read),
       .sine_raddr_i  (sine_raddr),
       .sine_rdata_o  (obj_sine_rdata),
       .fv_valid_o    (obj_fv_valid),
@@ -123,6 +125,7 @@ module tb_feat;
       .sine_we_i     (1'b0),
       .sine_addr_i   ('0),
       .sine_wdata_i  ('0),
+      .sine_read_i   (1'b0),
       .sine_raddr_i  ('0),
       .sine_rdata_o  (twr_sine_rdata),
       .fv_valid_o    (twr_fv_valid),
@@ -203,6 +206,8 @@ module tb_feat;
     twr_valid  = 1'b0;
     twr_expect_valid = 1'b0;
     sine_raddr = SineIndexWidth'(rand32());
+    // a read in every eighth cycle, noise on the address in between
+    sine_read  = (cycle % 8) == 0;
   endtask
 
   task automatic idle(int unsigned count);
@@ -367,24 +372,26 @@ module tb_feat;
     end
   end
 
-  // register readback against the written values, 0 after reset, one cycle after its address
-  // and with a write of the address cycle already applied
+  // register readback against the written values, 0 after reset, taken one cycle after a read
+  // with a write of the read cycle already applied, and held until the next read
   logic [SineIndexWidth-1:0] sine_raddr_q = '0;
+  logic [SineWidth-1:0] sine_answer_q = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (sine_shadow[i]) sine_shadow[i] <= '0;
+      sine_answer_q <= '0;
     end else begin
       checks++;
-      if (obj_sine_rdata !== sine_shadow[sine_raddr_q]) begin
+      if (obj_sine_rdata !== sine_answer_q) begin
         fail($sformatf(
-             "SINE[%0d] reads %h, expected %h",
-             sine_raddr_q,
-             obj_sine_rdata,
-             sine_shadow[sine_raddr_q]
-             ));
+             "SINE[%0d] reads %h, expected %h", sine_raddr_q, obj_sine_rdata, sine_answer_q));
       end
-      sine_raddr_q <= sine_raddr;
+      if (sine_read) begin
+        sine_raddr_q <= sine_raddr;
+        sine_answer_q <= (sine_we && sine_addr == sine_raddr) ? sine_wdata
+            : sine_shadow[sine_raddr];
+      end
       checks++;
       if (twr_sine_rdata !== '0)
         fail($sformatf("tower sine read port %h, expected 0", twr_sine_rdata));
@@ -760,15 +767,50 @@ module tb_feat;
     // reset values first, then every entry written and read back
     for (int i = 0; i < SineEntries; i++) begin
       next_cycle();
+      sine_read  = 1'b1;
       sine_raddr = SineIndexWidth'(i);
     end
     load_random_table();
     for (int i = 0; i < 2000; i++) begin
       next_cycle();
       if (rand_below(2) != 0) write_sine(rand_below(SineEntries), SineWidth'(rand32()));
+      sine_read  = 1'b1;
       sine_raddr = rand_below(2) != 0 ? sine_addr : SineIndexWidth'(rand32());
     end
     run_random(200);
+  endtask
+
+  // An answer is held through idle stretches with writes and address noise, then the first read
+  // after the stretch is checked, and reads of an entry just written, in the next cycle and in
+  // the cycle of the write.
+  task automatic test_sine_hold();
+    load_random_table();
+    for (int n = 0; n < 300; n++) begin
+      int unsigned index = rand_below(SineEntries);
+      int unsigned gap = 1 + rand_below(200);
+      next_cycle();
+      sine_read  = 1'b1;
+      sine_raddr = SineIndexWidth'(index);
+      for (int i = 0; i < gap; i++) begin
+        next_cycle();
+        sine_read = 1'b0;
+        if (rand_below(4) == 0) write_sine(rand_below(SineEntries), SineWidth'(rand32()));
+      end
+      next_cycle();
+      sine_read  = 1'b1;
+      sine_raddr = rand_below(2) != 0 ? SineIndexWidth'(index) : SineIndexWidth'(rand32());
+      next_cycle();
+      sine_read = 1'b0;
+      write_sine(index, SineWidth'(rand32()));
+      next_cycle();
+      sine_read  = 1'b1;
+      sine_raddr = SineIndexWidth'(index);
+      next_cycle();
+      write_sine(index, SineWidth'(rand32()));
+      sine_read  = 1'b1;
+      sine_raddr = SineIndexWidth'(index);
+    end
+    run_random(100);
   endtask
 
   task automatic test_reset_mid();
@@ -809,9 +851,11 @@ module tb_feat;
       while (used[free_index]) free_index = (free_index + 1) % SineEntries;
       send_event(pack_payload(set));
       write_sine(free_index, SineWidth'(rand32()));
+      sine_read  = 1'b1;
       sine_raddr = SineIndexWidth'(free_index);
     end
     next_cycle();
+    sine_read  = 1'b1;
     sine_raddr = sine_addr;
     idle(SlotCycles - 2);
     run_random(100);
@@ -907,6 +951,7 @@ module tb_feat;
       end
       "sine_update": test_sine_update();
       "sine_readback": test_sine_readback();
+      "sine_hold": test_sine_hold();
       "reset_mid": test_reset_mid();
       "tower": test_tower();
       default: begin

@@ -12,3 +12,4 @@ UNIT_TESTS += unit/feat:sine_readback
 UNIT_TESTS += unit/feat:reset_mid
 UNIT_TESTS += unit/feat:tower
 UNIT_TESTS += unit/feat:dr2_shift
+UNIT_TESTS += unit/feat:sine_hold

@@ -28,6 +28,7 @@ module tb_mon
   logic dec_playback = 1'b0;
   algo_vec_t raw = '0;
   algo_vec_t pass = '0;
+  logic reg_setup = 1'b0;
   logic reg_req = 1'b0;
   logic reg_write = 1'b0;
   logic [ApbAddrWidth-1:0] reg_addr = AddrWindow;
@@ -50,6 +51,7 @@ module tb_mon
       .dec_playback_i(dec_playback),
       .raw_i         (raw),
       .pass_i        (pass),
+      .reg_setup_i   (reg_setup),
       .reg_req_i     (reg_req),
       .reg_write_i   (reg_write),
       .reg_addr_i    (reg_addr),
@@ -296,8 +298,9 @@ module tb_mon
     end
   end
 
-  // register access as nb_csr makes it: the bus is held from a setup cycle, the request is raised
-  // in the completion cycle, and the bus carries noise between accesses
+  // register access as nb_csr makes it: the bus is held from a setup cycle, which carries the
+  // setup strobe, the request is raised in the completion cycle, and the bus carries noise between
+  // accesses
   task automatic reg_access(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     while (bus_busy) @(negedge clk);
@@ -306,7 +309,9 @@ module tb_mon
     reg_write = write;
     reg_addr  = addr;
     reg_wdata = wdata;
+    reg_setup = 1'b1;
     @(negedge clk);
+    reg_setup = 1'b0;
     reg_req = 1'b1;
     access_cycle = cycle;
     #0.5;
