@@ -112,24 +112,21 @@ module nb_dec
       cut_valid_q    <= 1'b0;
       cut_errored_q  <= 1'b0;
       cut_playback_q <= 1'b0;
-      cut_crossing_q <= '0;
-      cut_epoch_q    <= '0;
-      raw_q          <= '0;
     end else begin
       cut_valid_q <= score_valid_i;
       if (score_valid_i) begin
         cut_errored_q  <= (score_tag_i.cause != '0);
         cut_playback_q <= score_tag_i.playback;
-        cut_crossing_q <= score_tag_i.crossing;
-        cut_epoch_q    <= score_tag_i.epoch;
-        raw_q          <= raw;
       end
     end
   end
 
-  // scores and the stored due vector ride along, no reset
+  // event data, scores and the stored due vector ride along, no reset
   always_ff @(posedge clk_i) begin
     if (score_valid_i) begin
+      cut_crossing_q <= score_tag_i.crossing;
+      cut_epoch_q    <= score_tag_i.epoch;
+      raw_q          <= raw;
       cut_score_q    <= score_i;
       playback_due_q <= pb_due_i;
     end
@@ -272,7 +269,7 @@ module nb_dec
   `NB_ASSERT_KNOWN(registers_known, {prescale_i, prescale_clear_i, counter_clear_i, mask_i, veto_i,
                                      default_word_i, default_accept_i, out_delay_i})
   `NB_ASSERT_KNOWN(early_valid_known, early_o.valid)
-  `NB_ASSERT(early_known, early_o.valid |-> !$isunknown({early_o, due_o}))
+  `NB_ASSERT(early_known, early_o.valid |-> !$isunknown({early_o, due_o, raw_o, pass_o}))
   `NB_ASSERT_KNOWN(dec_valid_known, dec_o.valid)
   `NB_ASSERT(dec_known, dec_o.valid |-> !$isunknown(dec_o))
   `NB_ASSERT(error_word, early_errored |-> (early_o.word == $past(default_word_i)))
