@@ -501,7 +501,6 @@ module nb_core
   ) u_spy (
       .clk_i,
       .rst_ni        (unit_rst_n.spy),
-      .test_mode_i,
       .running_i     (spy_running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),

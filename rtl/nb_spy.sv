@@ -8,7 +8,6 @@ module nb_spy
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  logic                          test_mode_i,
     // slot timing
     input  logic                          running_i,
     input  logic                          slot_start_i,
@@ -64,7 +63,7 @@ module nb_spy
   logic committed;
   spy_count_t count;
   spy_index_t first;
-  logic payload_gate;
+  logic payload_load;
   logic payload_we;
   spy_index_t payload_index;
   logic decision_we;
@@ -90,7 +89,6 @@ module nb_spy
   logic read_half;
 
   // ring write register
-  logic payload_clk;
   logic [SpyHalves-1:0] payload_we_q;
   spy_addr_t payload_addr_q;
   payload_t payload_wdata_q;
@@ -138,7 +136,7 @@ module nb_spy
       .evt_tag_i,
       .dec_i,
       .due_i,
-      .payload_gate_o  (payload_gate),
+      .payload_load_o  (payload_load),
       .payload_we_o    (payload_we),
       .payload_index_o (payload_index),
       .decision_we_o   (decision_we),
@@ -230,19 +228,15 @@ module nb_spy
     end
   end
 
-  // The gate opens in every capture read cycle, a superset of the payload writes, so that its
-  // enable comes from a flop and not from the valid and playback bits of the event.
-  nb_clk_gate u_payload_gate (
-      .clk_i,
-      .en_i     (payload_gate),
-      .test_en_i(test_mode_i),
-      .clk_o    (payload_clk)
-  );
-
-  // data and addresses are only looked at with the write enables
-  always_ff @(posedge payload_clk) begin
-    payload_addr_q  <= payload_index[SpyMacroAddrWidth-1:0];
+  // The payload register takes the port on the ungated clock in every cycle. Behind a clock
+  // gate its later clock failed hold from the port, and it is only looked at with the write
+  // enables, which follow a capture read. The address loads in every capture read cycle, a
+  // superset of the payload writes.
+  always_ff @(posedge clk_i) begin
     payload_wdata_q <= evt_payload_i;
+    if (payload_load) begin
+      payload_addr_q <= payload_index[SpyMacroAddrWidth-1:0];
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -314,7 +308,7 @@ module nb_spy
   `NB_ASSERT_ONEHOT0(one_read_chunk, {read_payload, read_decision})
   `NB_ASSERT_ONEHOT0(one_payload_half, payload_we_q)
   `NB_ASSERT_ONEHOT0(one_decision_half, decision_we_q)
-  `NB_ASSERT(gate_covers_write, payload_we |-> payload_gate)
+  `NB_ASSERT(load_covers_write, payload_we |-> payload_load)
   `NB_ASSERT(payload_write_follows_capture, (payload_we_q != '0) == $past(payload_we))
   `NB_ASSERT(decision_write_follows_capture, (decision_we_q != '0) == $past(decision_we))
   `NB_ASSERT_NEVER(stopped_with_write, stopped && ring_write)

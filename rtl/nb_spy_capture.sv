@@ -26,7 +26,7 @@ module nb_spy_capture
     // verilator lint_on UNUSEDSIGNAL
     input  algo_vec_t                 due_i,
     // ring writes
-    output logic                      payload_gate_o,
+    output logic                      payload_load_o,
     output logic                      payload_we_o,
     output spy_index_t                payload_index_o,
     output logic                      decision_we_o,
@@ -180,7 +180,7 @@ module nb_spy_capture
   assign decision_wdata_o[SpyWordDue] = due_i;
   assign decision_wdata_o[SpyWordInfo] = dec_info;
 
-  assign payload_gate_o = read_mark_q;
+  assign payload_load_o = read_mark_q;
   assign payload_we_o = captured;
   assign payload_index_o = wr_index_q;
   assign decision_we_o = dec_write;

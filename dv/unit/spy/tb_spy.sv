@@ -53,7 +53,6 @@ module tb_spy;
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .test_mode_i   (1'b0),
       .running_i     (running),
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
