@@ -172,11 +172,11 @@ completes.
   run start, unless a later resync in that interval has scheduled a
   restart. ``STATUS.running`` is 1 from the run-start cycle ``t +
   RESYNC_DELAY`` on, so a read or a ``PLAY`` whose setup phase is that
-  cycle finds the run running. ``INT_CAUSE.RESYNC`` is set at the run start as at every
-  restart.
+  cycle finds the run running. ``RESYNC`` is set in the run-start cycle,
+  as in the restart cycle of every restart.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
-  after ``t + RESYNC_DELAY``. That slot gets crossing 0 and the orbit
-  counter restarts at 0. Slots before it keep the old numbering. A second
+  after ``t + RESYNC_DELAY``, which is the restart cycle. That slot gets
+  crossing 0 and the orbit counter restarts at 0. Slots before it keep the old numbering. A second
   resync before the scheduled restart replaces it. A resync between the
   run-start resync and the run start schedules a restart in the same way,
   and the slots before it are numbered from the run start.
@@ -568,11 +568,8 @@ Call the cycle in which ``EPOCH`` increments ``e``. A ``STATUS`` or
 ``model valid`` set and ``commit pending`` and ``copying`` clear. A read
 whose setup phase is ``e - 1`` returns the values from before the change.
 Note that an event read in ``e`` still carries the old epoch, although a
-register read set up in that cycle shows the new one. ``COMMIT_DONE``
-reads 1 from ``e + 1``, as for every cause set in ``e``. An ``INT_CAUSE``
-read that completes in ``e`` returns ``COMMIT_DONE`` as it was before the
-commit, one that completes in ``e + 1`` or later returns it set, and
-``irq_o`` rises in ``e + 1`` when the cause is enabled.
+register read set up in that cycle shows the new one. ``COMMIT_DONE`` is
+set in ``e``.
 
 The attempt aborts when the quiet window ends while the commit is pending
 and its last row has not been written. The window ends when it closes,
@@ -583,8 +580,9 @@ that clears ``CTRL.ENABLE``. An attempt aborts when the commit is pending
 in that last cycle and the last row was not written in it or before it. A
 commit made pending only after the last cycle, or whose last row was
 written in it, does not abort.
-On an abort any copy stops at once, ``COMMIT_ABORT`` is set,
-``ABORT_COUNT`` increments (saturating) and the commit stays pending. The
+On an abort any copy stops at once, ``ABORT_COUNT`` increments
+(saturating) and the commit stays pending. ``COMMIT_ABORT`` is set in
+cycle ``W + 2``, where ``W`` is the last cycle of the window. The
 next window copies every row again. A window too short for the copy
 therefore ends in an abort. An abort leaves the active bank and the epoch
 as they were, so events read during or after an aborted copy are
@@ -791,23 +789,70 @@ Bit   Cause            Set when
                        was ended early
 ====  ===============  ===============================================
 
-A cause set in cycle ``c`` reads 1 from cycle ``c + 1``, and ``irq_o``
-rises in that cycle when the cause is enabled. A cause that is set in the
-same cycle as its W1C clear stays set. This holds for every cause.
+A cause is set in cycle ``c`` when its event reaches ``INT_CAUSE`` in
+that cycle. An ``INT_CAUSE`` read that completes in ``c + 1`` or later
+returns the cause as 1, and a read that completes in ``c`` or earlier does
+not yet show the set. When the cause is enabled, ``irq_o`` is high from
+cycle ``c + 1`` until the cause is cleared. In every cycle, ``irq_o`` is
+high exactly when the value that an ``INT_CAUSE`` read completing in that
+cycle returns has a bit that is also set in ``INT_ENABLE``. A write to
+``INT_ENABLE`` acts on ``irq_o`` from the cycle after its access cycle.
 
-``LINK_ERROR`` is set in the cycle after a cycle in which a sticky bit 0
-to 4 of any link is set while it is clear. A set in the access cycle of a
-write that clears the bit counts as a set while clear, because the write
-clears the bit first. For a ``LINK_STATUS`` write with access cycle ``A``:
+A write of 1 to a bit of ``INT_CAUSE`` clears it in the access cycle ``A``
+of the write. The same rule holds for every cause.
 
-* a set in ``A - 1`` of a bit already set raises nothing new, and the
-  write then clears the bit;
-* a set in ``A`` leaves the bit set and raises ``LINK_ERROR`` in ``A + 1``;
-* a set in ``A + 1`` finds the bit clear and raises ``LINK_ERROR`` in
+* A cause set in ``A - 1`` or earlier is cleared. A read that completes
+  in ``A`` still returns it, one that completes in ``A + 1`` returns 0,
+  and ``irq_o`` is low from ``A + 1`` unless another enabled cause is
+  set.
+* A cause set in ``A`` stays set, whether it was set before or not, and
+  ``irq_o`` is high from ``A + 1``.
+* A cause set in ``A + 1`` is set again after the clear. When it was set
+  before the write, ``irq_o`` is low in ``A + 1`` alone (unless another
+  enabled cause is set) and high again from ``A + 2``.
+
+Each cause is set in the cycle below, counted from a cycle that the
+section on its event defines.
+
+==============  =============================================================
+Cause           Set in cycle
+==============  =============================================================
+COMMIT_DONE     ``e``, in which ``EPOCH`` increments
+COMMIT_ABORT    ``W + 2``, where ``W`` is the last cycle of the quiet window
+                that ends with the commit pending
+LINK_ERROR      ``s + 1``, where ``s`` is a cycle in which a ``LINK_STATUS``
+                bit 0 to 4 of any link is set while it is clear
+EVENT_ERROR     ``r + 1``, where ``r`` is the read cycle of the errored live
+                event
+RESYNC          the run-start cycle ``t + RESYNC_DELAY``, or the restart cycle
+MON_SNAPSHOT    ``r + L - 1``, where ``r`` is the read cycle of the first slot
+                of the window that follows the one ending
+SPY_STOPPED     the cycle in which ``SPY_STATUS.stopped`` is set
+SPY_DONE        the cycle in which ``SPY_STATUS.reading`` clears after a
+                readout, or ``SPY_STATUS.playing`` clears after a playback
+==============  =============================================================
+
+For ``COMMIT_DONE``, ``MON_SNAPSHOT``, ``SPY_STOPPED``, ``SPY_DONE`` and
+``RESYNC`` at the run start, the set cycle is the first cycle in which the
+status that the cause reports has its new value (``EPOCH``, ``MON_SEQ``,
+``SPY_STATUS`` and ``STATUS.running``). An ``INT_CAUSE`` read and a read
+of that status with the same setup phase therefore agree. Note that
+``EVENT_ERROR`` is set one cycle after the read and ``COMMIT_ABORT`` two
+cycles after the window's last cycle, because both events pass through
+registers on their way to ``INT_CAUSE``.
+
+A ``LINK_STATUS`` bit set in the access cycle of a write that clears it
+counts as a set while clear, because the write clears the bit first. For
+a ``LINK_STATUS`` write with access cycle ``A``:
+
+* A set in ``A - 1`` of a bit already set sets no ``LINK_ERROR``, and the
+  write then clears the bit.
+* A set in ``A`` leaves the bit set and sets ``LINK_ERROR`` in ``A + 1``.
+* A set in ``A + 1`` finds the bit clear and sets ``LINK_ERROR`` in
   ``A + 2``.
 
-The cause follows every new set by one cycle, so an error that arrives
-while software clears its flag still raises it.
+An error that arrives while software clears its flag therefore still sets
+``LINK_ERROR``.
 
 Monitors
 --------
@@ -822,11 +867,11 @@ window starts at the run start, at every restart, and after every
 ``MON_WINDOW`` orbit starts in the current window. An event belongs to the
 window in which it was read. When a window ends, its counts move to the
 snapshot registers, the counters restart from zero, ``MON_SEQ`` increments
-and ``MON_SNAPSHOT`` is set. The snapshot registers, ``MON_SEQ`` and the
-cause change ``L - 1`` cycles after the read cycle of the next window's
-first slot, when the decision of the window's last event has been
-counted. ``MON_WINDOW = 0`` stops the monitor: the counters hold and no
-snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
+and ``MON_SNAPSHOT`` is set. The snapshot registers and ``MON_SEQ``
+change, and ``MON_SNAPSHOT`` is set, in cycle ``r + L - 1``, where ``r``
+is the read cycle of the next window's first slot, when the decision of
+the window's last event has been counted. ``MON_WINDOW = 0`` stops the
+monitor: the counters hold and no snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
 window starts after the access cycle of its write. A window that starts
 in the access cycle itself still takes the old value. While the monitor is stopped, every orbit start and every
 restart starts a window without taking a snapshot, so a non-zero value
@@ -865,13 +910,13 @@ and ``SPY_STATUS.capturing`` and ``SPY_STATUS.stopped`` both read 0 in
 that time. ``SPY_STATUS.stopped`` is set in cycle ``r + L``, where ``r``
 is the read cycle of the last event captured, or in the second cycle
 after the access cycle of the ``STOP`` if that is later. From that cycle
-every captured decision is in the ring. ``INT_CAUSE.SPY_STOPPED`` is set
-in the cycle after ``stopped``. An ``ARM`` that completes after the stop and
+every captured decision is in the ring. ``SPY_STOPPED`` is set in the
+same cycle as ``stopped``. An ``ARM`` that completes after the stop and
 before the cycle in which ``stopped`` is set abandons the stopped
 capture. Its decisions still in flight are not stored, ``stopped`` is not
-set and ``SPY_STOPPED`` is not raised for it, and the new capture starts
+set and ``SPY_STOPPED`` is not set for it, and the new capture starts
 as after any ``ARM``. An ``ARM`` that completes in the cycle in which
-``stopped`` is set comes after the stop, so ``SPY_STOPPED`` is raised.
+``stopped`` is set comes after the stop, so ``SPY_STOPPED`` is set.
 
 Readout
 ~~~~~~~
@@ -887,7 +932,7 @@ bits 31:0 and the due vector in 63:32. A beat is transferred when
 ``spy_tvalid_o`` and ``spy_tready_i`` are both high, and the stream waits
 while ``spy_tready_i`` is low. ``SPY_STATUS.reading`` is set from the
 cycle after the access cycle of the ``READ`` and clears in the cycle after
-the last beat is transferred. ``SPY_DONE`` is set one cycle after
+the last beat is transferred. ``SPY_DONE`` is set in the cycle in which
 ``reading`` clears.
 
 Playback
@@ -912,7 +957,7 @@ by the monitor or ``EVENT_COUNT``, and leaves with ``dec_playback_o`` set
 at the same latency as a live event. ``SPY_STATUS.playing`` is set from
 the cycle after the access cycle of the ``PLAY`` and clears in the cycle
 after the read that takes the last entry, while the decisions of the last
-entries are still in flight. ``SPY_DONE`` is set one cycle after
+entries are still in flight. ``SPY_DONE`` is set in the cycle in which
 ``playing`` clears. While playback runs, a pending commit does not
 start. A replayed decision equals the original when no commit has
 completed since the capture was armed. ``SPY_STATUS.committed`` tells
@@ -929,22 +974,21 @@ skipped as usual.
 A playback ends early on ``SPY_CTRL.STOP`` or when the run stops
 (``CTRL.ENABLE`` cleared). Entries not yet handed to the link receivers
 are dropped, and entries already handed over get their decisions.
-``SPY_DONE`` is set once, one cycle after ``SPY_STATUS.playing`` clears,
-as for a complete playback. A ``STOP`` acts from the next read, as other
-commands do, so an entry handed over in its access cycle is replayed, and
+``SPY_DONE`` is set once, in the cycle in which ``SPY_STATUS.playing``
+clears, as for a complete playback. A ``STOP`` acts from the next read, as
+other commands do, so an entry handed over in its access cycle is replayed, and
 a ``STOP`` completing in slot phase 3 drops the entry read for the next
 slot, which reads a live record. ``playing`` clears in the cycle after the
 access cycle of the ``STOP``.
 
 After ``CTRL.ENABLE`` is cleared no slot is read. For a write whose access
-cycle is ``a``, ``SPY_STATUS.playing`` clears in cycle ``a + 2`` and
-``INT_CAUSE.SPY_DONE`` is set in cycle ``a + 3``, whatever the slot phase
-of ``a``. The spy sees the run stopped from cycle ``a + 1`` and ends the
-playback in that cycle, which is one cycle later than a ``STOP`` with the
-same access cycle. (When ``a`` is the read cycle of an entry that is not
-the last, that entry is replayed, a ``SPY_STATUS`` read whose setup phase
-is ``a + 1`` returns ``playing`` as 1, one whose setup phase is ``a + 2``
-returns 0, and ``irq_o`` rises in ``a + 3`` when ``SPY_DONE`` is
+cycle is ``a``, ``SPY_STATUS.playing`` clears and ``SPY_DONE`` is set in
+cycle ``a + 2``, whatever the slot phase of ``a``. The spy sees the run
+stopped from cycle ``a + 1`` and ends the playback in that cycle, which
+is one cycle later than a ``STOP`` with the same access cycle. (When ``a``
+is the read cycle of an entry that is not the last, that entry is
+replayed, a ``SPY_STATUS`` read whose setup phase is ``a + 1`` returns
+``playing`` as 1, one whose setup phase is ``a + 2`` returns 0, and ``irq_o`` rises in ``a + 3`` when ``SPY_DONE`` is
 enabled.) When the last entry is handed over in cycle ``a`` or earlier,
 the playback has already ended as a complete one, with ``playing`` clear
 in the cycle after that read, and clearing ``ENABLE`` sets no second
@@ -1012,7 +1056,12 @@ Pin resync as ``ENABLE`` alone is written                   ignored, the block i
                                                             next cycle
 Timing register write while enabled                         refused with ``pslverr``
 Prescale write while events are in flight                   order free within 32 cycles
-Cause set and cleared in one cycle                          stays set
+``INT_CAUSE`` clear in the set cycle of a cause             the cause stays set, and a clear one
+                                                            cycle later removes it
+``INT_CAUSE`` clear as an errored live event is read        ``EVENT_ERROR`` is set in the next cycle
+                                                            and stays set
+``INT_CAUSE`` clear in the window's last cycle ``W``        the ``COMMIT_ABORT`` of that window is
+                                                            set in ``W + 2`` and stays set
 Commit pending when playback starts                         the copy waits for the playback to end
 Window end in the cycle of a decision                       the decision counts in its read window
 ``SPY_CTRL.ARM`` in the cycle ``EPOCH`` increments          ``SPY_STATUS.committed`` is cleared,
@@ -1053,9 +1102,9 @@ Event read in the cycle ``EPOCH`` increments                evaluated by the old
 ``SPY_CTRL.STOP`` as the last entry is handed over          that entry is replayed and ``SPY_DONE``
                                                             is raised once
 ``CTRL.ENABLE`` cleared during a playback                   the playback ends, later entries are
-                                                            dropped, ``playing`` clears in the
-                                                            second cycle after the access cycle and
-                                                            ``SPY_DONE`` is set in the third
+                                                            dropped, and ``playing`` clears and
+                                                            ``SPY_DONE`` is set in the second cycle
+                                                            after the access cycle
 ``CTRL.ENABLE`` cleared as the last entry is handed over    that entry is replayed, the playback
                                                             ends as a complete one and ``SPY_DONE``
                                                             is set once
@@ -1066,7 +1115,7 @@ Commit pending when a playback ends early                   the copy starts by t
                                                             ``SPY_STOPPED``, its decisions in flight
                                                             are not stored, and capture restarts at
                                                             ring index 0
-``ARM`` completing in the cycle ``stopped`` is set          ``SPY_STOPPED`` is raised, and capture
+``ARM`` completing in the cycle ``stopped`` is set          ``SPY_STOPPED`` is set, and capture
                                                             restarts at ring index 0
 ``STOP`` completing between a capture stop and ``stopped``  does nothing
 ``READ`` or ``PLAY`` as ``stopped`` is set                  accepted, with the newest decision in
@@ -1097,11 +1146,11 @@ Resync restart during a playback                            the playback goes on
 ``LINK_STATUS`` read set up right after a clear             shows a flag set in the access cycle of
                                                             the clear, and not the flags cleared
 ``LINK_STATUS`` clear in ``A``, flag set in ``A - 1``       the flag is cleared, and ``LINK_ERROR``
-                                                            is raised in ``A`` only if the flag was
+                                                            is set in ``A`` only if the flag was
                                                             clear before
 ``LINK_STATUS`` clear in ``A``, flag set in ``A``           the flag stays set and ``LINK_ERROR``
-                                                            is raised in ``A + 1``, also when the
+                                                            is set in ``A + 1``, also when the
                                                             flag was set before
 ``LINK_STATUS`` clear in ``A``, flag set in ``A + 1``       the flag is set again and ``LINK_ERROR``
-                                                            is raised in ``A + 2``
+                                                            is set in ``A + 2``
 ==========================================================  ========================================
