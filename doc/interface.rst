@@ -176,10 +176,11 @@ completes.
   as in the restart cycle of every restart.
 * Later resyncs schedule a restart at the first phase-0 cycle at or
   after ``t + RESYNC_DELAY``, which is the restart cycle. That slot gets
-  crossing 0 and the orbit counter restarts at 0. Slots before it keep the old numbering. A second
-  resync before the scheduled restart replaces it. A resync between the
-  run-start resync and the run start schedules a restart in the same way,
-  and the slots before it are numbered from the run start.
+  crossing 0 and the orbit counter restarts at 0. Slots before it keep
+  the old numbering. A second resync before the scheduled restart
+  replaces it. A resync between the run-start resync and the run start
+  schedules a restart in the same way, and the slots before it are
+  numbered from the run start.
 * ``RESYNC_DELAY`` is 17 to 255. The minimum lets every link with a lead
   of up to 3 start its new numbering after the pulse (see the read and
   event rule).
@@ -871,13 +872,14 @@ and ``MON_SNAPSHOT`` is set. The snapshot registers and ``MON_SEQ``
 change, and ``MON_SNAPSHOT`` is set, in cycle ``r + L - 1``, where ``r``
 is the read cycle of the next window's first slot, when the decision of
 the window's last event has been counted. ``MON_WINDOW = 0`` stops the
-monitor: the counters hold and no snapshot is taken. A new ``MON_WINDOW`` value takes effect when the next
-window starts after the access cycle of its write. A window that starts
-in the access cycle itself still takes the old value. While the monitor is stopped, every orbit start and every
+monitor: the counters hold and no snapshot is taken. A new ``MON_WINDOW``
+value takes effect when the next window starts after the access cycle of
+its write. A window that starts in the access cycle itself still takes the
+old value. While the monitor is stopped, every orbit start and every
 restart starts a window without taking a snapshot, so a non-zero value
 written then takes effect at the next orbit start, with the counters at
-zero. Software reads ``MON_SEQ`` before and after the snapshot
-registers to detect a snapshot taken in between.
+zero. Software reads ``MON_SEQ`` before and after the snapshot registers
+to detect a snapshot taken in between.
 
 Spy
 ---
@@ -984,15 +986,15 @@ access cycle of the ``STOP``.
 After ``CTRL.ENABLE`` is cleared no slot is read. For a write whose access
 cycle is ``a``, ``SPY_STATUS.playing`` clears and ``SPY_DONE`` is set in
 cycle ``a + 2``, whatever the slot phase of ``a``. The spy sees the run
-stopped from cycle ``a + 1`` and ends the playback in that cycle, which
-is one cycle later than a ``STOP`` with the same access cycle. (When ``a``
-is the read cycle of an entry that is not the last, that entry is
-replayed, a ``SPY_STATUS`` read whose setup phase is ``a + 1`` returns
-``playing`` as 1, one whose setup phase is ``a + 2`` returns 0, and ``irq_o`` rises in ``a + 3`` when ``SPY_DONE`` is
-enabled.) When the last entry is handed over in cycle ``a`` or earlier,
-the playback has already ended as a complete one, with ``playing`` clear
-in the cycle after that read, and clearing ``ENABLE`` sets no second
-``SPY_DONE``.
+stopped from cycle ``a + 1`` and ends the playback in that cycle, which is
+one cycle later than a ``STOP`` with the same access cycle. (When ``a`` is
+the read cycle of an entry that is not the last, that entry is replayed, a
+``SPY_STATUS`` read whose setup phase is ``a + 1`` returns ``playing`` as
+1, one whose setup phase is ``a + 2`` returns 0, and ``irq_o`` rises in
+``a + 3`` when ``SPY_DONE`` is enabled.) When the last entry is handed
+over in cycle ``a`` or earlier, the playback has already ended as a
+complete one, with ``playing`` clear in the cycle after that read, and
+clearing ``ENABLE`` sets no second ``SPY_DONE``.
 
 Ranges
 ~~~~~~
