@@ -193,7 +193,7 @@ class nb_spy_edge_tests extends nb_spy_tests;
       a = slot_cycle(w) + 317 - int'(env.num_rows) + late;
       command_done(SpyStop, a, {what, ": STOP"});
       status_expect(a + 1, 1, 0, dones, {what, ": cycle playing clears"});
-      status_expect(a + 2, 1, !late, dones, {what, ": cycle after playing clears"});
+      status_expect(a + 3, 1, !late, dones, {what, ": two cycles after playing clears"});
       env.check(late ? !env.commit.copying : env.commit.copying && env.commit.copy_start == a + 1,
                 $sformatf(
                 "%s: the commit model starts the copy in cycle %0d",
