@@ -222,7 +222,8 @@ later. The refusal rules use these bits, the range and ``STATUS.running``
 as they stand in the setup cycle of the command, before the read of that
 cycle, and an accepted command acts in its access cycle.
 Every ``SPY_STATUS`` read that completes is compared with the model's
-``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
+``stopped``, ``reading`` and ``playing`` bits and entry count in its setup
+cycle, and every ``SPY_FIRST`` read with the oldest entry then. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
 specification gives no cycle, and ``playing`` is not compared in the two
@@ -348,6 +349,15 @@ Test                         What it checks                                     
                              cycle in which ``EPOCH`` increments, with ``STATUS``,
                              ``EPOCH`` and ``INT_CAUSE`` read from the next cycle
 ``top_twr:epoch_meet``       the same in the tower build                                15
+``top:status_edges``         register reads one cycle either side of each timing        32
+                             rule: the spy entry count and ``SPY_FIRST`` after
+                             captured reads, at the ring wrap and after a ``STOP``,
+                             ``STATUS.running`` after an ``ENABLE`` clear in each
+                             slot phase, and ``STATUS``, ``EPOCH``, ``INT_CAUSE``
+                             and ``irq_o`` around epoch changes. Live records in
+                             the window slots that a waiting playback skips give
+                             no decision, count or ``EVENT_ERROR``
+``top_twr:status_edges``     the same in the tower build                                26
 ``top:partial_model``        a commit of a model with 38 words never written, on        21
                              purpose: every decision at its cycle with its crossing,
                              epoch, error and playback bits, and the default

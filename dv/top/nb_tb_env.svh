@@ -84,6 +84,10 @@ class nb_env;
 
   // STATUS as the block samples it, for the last cycles
   bit               [  31:0] status_seen[longint];
+  // last setup cycle in which STATUS.running reads 1 after an ENABLE clear
+  longint                    running_until;
+  // COMMIT_DONE of a finished copy, readable from this cycle
+  longint                    done_cause_at;
 
   // upstream
   int                        lead                   [      4];
@@ -146,6 +150,8 @@ class nb_env;
   bit               [   3:0] spy_flags_now;
   bit               [   3:0] spy_flags_prev;
   longint                    spy_capture_change;
+  // events captured as SPY_STATUS and SPY_FIRST count them, by setup cycle
+  int                        spy_total_seen[longint];
   longint                    spy_cause_at           [      $];
   int                        spy_cause_bit          [      $];
   longint                    spy_stopped_cycles     [      $];
@@ -252,6 +258,8 @@ class nb_env;
     bank_unknown = 0;
     counter_unknown = 0;
     status_seen.delete();
+    running_until = -1;
+    done_cause_at = -1;
     nba_init(TbLinks, TbLinkWidth);
     align_enable = 0;
     resync_now   = 0;
@@ -296,6 +304,7 @@ class nb_env;
     spy_flags_now = 0;
     spy_flags_prev = 0;
     spy_capture_change = -1;
+    spy_total_seen.delete();
     spy_cause_at.delete();
     spy_cause_bit.delete();
     spy_last_held = 0;
@@ -374,6 +383,10 @@ class nb_env;
     if (cycle == ready_cycle)
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
+    if (done_cause_at >= 0 && cycle >= done_cause_at) begin
+      cause_seen[IrqCommitDone] = 1;
+      done_cause_at = -1;
+    end
     spy_status_step();
     txn = apb.sample(cycle);
     if (apb.current != null && apb.state == nb_apb_driver::Setup) setup_judge(apb.current);
@@ -410,13 +423,17 @@ class nb_env;
     end
     status_seen[cycle] = status_now();
     if (status_seen.exists(cycle - StatusHistory)) status_seen.delete(cycle - StatusHistory);
+    // an event read in this cycle is counted from the second cycle after it
+    spy_total_seen[cycle+1] = spy_total - (spy_last_read == cycle ? 1 : 0);
+    if (spy_total_seen.exists(cycle + 1 - StatusHistory))
+      spy_total_seen.delete(cycle + 1 - StatusHistory);
   endfunction
 
   // STATUS in force in this cycle, after its read and commit step
   function bit [31:0] status_now();
     bit pending;
     pending = commit.pending && cycle >= commit.pending_from;
-    return 32'(running) | 32'(pending) << 1 | 32'(commit.copying) << 2 | 32'(model_valid) << 3 |
+    return 32'(running || cycle <= running_until) | 32'(pending) << 1 | 32'(commit.copying) << 2 | 32'(model_valid) << 3 |
         32'(restart_slot >= 0) << 4 | 32'(commit.dones % 256) << 8;
   endfunction
 
@@ -426,6 +443,16 @@ class nb_env;
     if (!status_seen.exists(setup)) return 0;
     value = status_seen[setup];
     return 1;
+  endfunction
+
+  // events captured as a read set up in the given cycle counts them, before the ring limit
+  function bit spy_total_at(longint setup, output int total);
+    total = 0;
+    if (spy_total_seen.exists(setup)) begin
+      total = spy_total_seen[setup];
+      return 1;
+    end
+    return setup <= ready_cycle;
   endfunction
 
   function bit read_cycle();
@@ -581,6 +608,7 @@ class nb_env;
           ));
     if (txn.err || refuse) return;
     if (!txn.write && txn.addr == RegSpyStatus) spy_status_read(txn);
+    if (!txn.write && txn.addr == RegSpyFirst) spy_first_read(txn);
     if (txn.addr == RegModelData) begin
       if (txn.write) shadow_written[model_row][model_word] = 1;
       model_word++;
@@ -626,6 +654,7 @@ class nb_env;
           // with RESYNC the write enables the block in its own cycle, the run-start resync
           if (txn.data[1]) align_enable = 1;
         end else if (!txn.data[0] && enabled) begin
+          if (running) running_until = txn.done_cycle + 1;
           if (running && window_prev) window_end("disable", txn.done_cycle);
           window_prev = 0;
           if (play_active) play_end("the end of the run", 1);
@@ -833,7 +862,7 @@ class nb_env;
     commit.epoch_change = cycle;
     nbm_commit();
     model_valid = 1;
-    cause_seen[IrqCommitDone] = 1;
+    done_cause_at = cycle + 1;
     $display("cycle %0d: commit copy finished, epoch %0d%s", cycle, nbm_epoch(),
              bank_unknown ? $sformatf(", %0d words never written", unwritten) : "");
   endfunction
@@ -901,8 +930,9 @@ class nb_env;
     payload = align_payload;
     // a record sent with lead d ends 4d cycles ahead of the lead-0 beat 3 that L counts from
     item.last_beat = align_last_beat;
-    if (play_active && !open) begin
-      if (slot >= play_first_slot) replay(slot);
+    // every slot read while playing discards its live records, quiet-window slots included
+    if (play_active) begin
+      if (!open && slot >= play_first_slot) replay(slot);
       return;
     end
     if (!align_event) return;
@@ -1098,11 +1128,24 @@ class nb_env;
     wait_cycles(80);
   endtask
 
+  // STATUS against the value kept for its setup cycle
   task check_status();
+    nb_apb_txn txn = new();
     bit [31:0] expected;
-    expected = 32'(running) | 32'(commit.pending) << 1 | 32'(commit.copying) << 2 |
-        32'(model_valid) << 3 | 32'(restart_slot >= 0) << 4 | 32'(commit.dones % 256) << 8;
-    read_check(RegStatus, expected, 32'hFF1F, "STATUS");
+    txn.write = 0;
+    txn.addr  = RegStatus;
+    apb.push(txn);
+    wait (txn.done);
+    if (!status_at(txn.start_cycle, expected)) begin
+      fail($sformatf("no STATUS kept for the setup cycle %0d", txn.start_cycle));
+      return;
+    end
+    check((txn.rdata & 32'hFF1F) == (expected & 32'hFF1F), $sformatf(
+          "STATUS 0x%08h set up in cycle %0d, expected 0x%08h",
+          txn.rdata,
+          txn.start_cycle,
+          expected & 32'hFF1F
+          ));
   endtask
 
   // every cause against the testbench's own record, and the interrupt level with all enabled
@@ -1255,6 +1298,7 @@ class nb_env;
   // SPY_STATUS is sampled in the setup cycle, the one before the completion
   function void spy_status_read(nb_apb_txn txn);
     bit [3:0] mask;
+    int       total;
     mask = 4'hF;
     if (txn.done_cycle - 1 <= play_loose_until) mask[3] = 0;
     // capturing changes in the cycle after an arm, a stop or the errored event that stops it
@@ -1266,6 +1310,32 @@ class nb_env;
           txn.done_cycle - 1,
           spy_flags_prev,
           mask
+          ));
+    if (!spy_total_at(txn.start_cycle, total)) begin
+      fail($sformatf("no spy entry count kept for the setup cycle %0d", txn.start_cycle));
+      return;
+    end
+    check(int'(txn.rdata[25:16]) == (total > SpyDepth ? SpyDepth : total), $sformatf(
+          "SPY_STATUS 0x%08h set up in cycle %0d counts %0d entries, the spy model %0d",
+          txn.rdata,
+          txn.start_cycle,
+          txn.rdata[25:16],
+          total > SpyDepth ? SpyDepth : total
+          ));
+  endfunction
+
+  // the oldest entry sits at the count modulo the depth once the ring has wrapped
+  function void spy_first_read(nb_apb_txn txn);
+    int total;
+    if (!spy_total_at(txn.start_cycle, total)) begin
+      fail($sformatf("no spy entry count kept for the setup cycle %0d", txn.start_cycle));
+      return;
+    end
+    check(int'(txn.rdata[8:0]) == (total > SpyDepth ? total % SpyDepth : 0), $sformatf(
+          "SPY_FIRST %0d set up in cycle %0d, the spy model gives %0d",
+          txn.rdata[8:0],
+          txn.start_cycle,
+          total > SpyDepth ? total % SpyDepth : 0
           ));
   endfunction
 

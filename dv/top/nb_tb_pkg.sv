@@ -13,4 +13,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_edge.svh"
   `include "nb_tb_tests_spy.svh"
   `include "nb_tb_tests_epoch.svh"
+  `include "nb_tb_tests_gaps.svh"
 endpackage

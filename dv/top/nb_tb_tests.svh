@@ -2,6 +2,7 @@ typedef class nb_link_tests;
 typedef class nb_edge_tests;
 typedef class nb_spy_tests;
 typedef class nb_epoch_tests;
+typedef class nb_gap_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -72,7 +73,8 @@ class nb_tests;
                                                  "spy_stop_timing", "spy_arm_drain",
                                                  "spy_ring_restart", "spy_status_end",
                                                  "spy_play_resync", "scan_reset", "epoch_meet",
-                                                 "partial_model", "partial_model_xinit"})) begin
+                                                 "partial_model", "partial_model_xinit",
+                                                 "status_edges"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -98,6 +100,10 @@ class nb_tests;
       "epoch_meet", "partial_model", "partial_model_xinit": begin
         nb_epoch_tests epoch = new(env);
         epoch.run_epoch(name);
+      end
+      "status_edges": begin
+        nb_gap_tests gaps = new(env);
+        gaps.run_gaps(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();

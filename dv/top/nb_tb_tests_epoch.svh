@@ -102,13 +102,11 @@ class nb_epoch_tests extends nb_tests;
               ));
   endfunction
 
-  // The flags are compared by the spy model, the committed bit and the entries here. The count
-  // of entries has no specified cycle after the read of an event that is captured, so a count of
-  // -1 is not compared.
+  // the flags and the count are compared by the spy model, the committed bit and the count here
   function void spy_check(nb_apb_txn read, bit committed, int entries, string what);
     env.check(
         read.addr == RegSpyStatus && read.rdata[4] == committed &&
-        (entries < 0 || int'(read.rdata[25:16]) == entries),
+        int'(read.rdata[25:16]) == entries,
         $sformatf(
         "%s: SPY_STATUS 0x%08h, expected committed %0d and %0d entries",
         what,
@@ -262,7 +260,8 @@ class nb_epoch_tests extends nb_tests;
     more.meeting(change, "SPY_CTRL.STOP");
     entries = env.spy_ring.size();
     env.check(!txn.err && !env.spy_capturing, "SPY_CTRL.STOP at the change refused");
-    spy_check(reads[0], 1, -1, "SPY_CTRL.STOP");
+    // the read set up in the cycle after the change does not count its event yet
+    spy_check(reads[0], 1, entries - 1, "SPY_CTRL.STOP");
     status_check(reads[1], 0, "SPY_CTRL.STOP");
     epoch_check(reads[2], "SPY_CTRL.STOP");
     done_check(reads[3], "SPY_CTRL.STOP");
@@ -331,8 +330,8 @@ class nb_epoch_tests extends nb_tests;
     for (longint s = slot_of(change) + 1; s < play_from; s++)
       env.check(!env.board.kept.exists(s), $sformatf("decision for the window slot %0d", s));
 
-    // CTRL.ENABLE cleared: the event of the change is the last one, and STATUS.running still
-    // reads 1 in the setup cycle after the write
+    // CTRL.ENABLE cleared: the event of the change is the last one, and the model keeps
+    // STATUS.running at 1 in the setup cycle after the write
     env.load_model(more.variant(8));
     meet_plan(0, slot, change);
     env.last_slot = slot_of(change);
@@ -340,12 +339,12 @@ class nb_epoch_tests extends nb_tests;
     meet(1, RegCtrl, 0, slot, change, '{RegStatus, RegEpoch, RegIntCause, RegEventCount}, txn,
          reads);
     env.check(!txn.err && !env.enabled, "CTRL.ENABLE clear at the change refused");
-    status_check(reads[0], 32'h1, "CTRL.ENABLE cleared");
+    status_check(reads[0], 0, "CTRL.ENABLE cleared");
+    env.check(reads[0].rdata[0] == 1'b1, "STATUS.running reads 0 in the cycle after the disable");
     epoch_check(reads[1], "CTRL.ENABLE cleared");
     done_check(reads[2], "CTRL.ENABLE cleared");
     env.check(reads[3].rdata == 32'(env.events_read), $sformatf(
               "EVENT_COUNT %0d after the disable, expected %0d", reads[3].rdata, env.events_read));
-    env.wait_cycles(12);
     env.check_status();
     env.drain();
     env.check(env.board.kept.exists(slot_of(change)) && env.board.kept[slot_of(change

@@ -39,3 +39,4 @@ TOP_TESTS += top:spy_play_resync
 TOP_TESTS += top:epoch_meet
 TOP_TESTS += top:partial_model
 TOP_TESTS += top:partial_model_xinit:+verilator+rand+reset+2,+verilator+seed+5
+TOP_TESTS += top:status_edges

@@ -28,3 +28,4 @@ TOP_TESTS += top_twr:spy_play_resync
 TOP_TESTS += top_twr:epoch_meet
 TOP_TESTS += top_twr:partial_model
 TOP_TESTS += top_twr:partial_model_xinit:+verilator+rand+reset+2,+verilator+seed+5
+TOP_TESTS += top_twr:status_edges
