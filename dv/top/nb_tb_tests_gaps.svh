@@ -306,6 +306,7 @@ class nb_gap_tests extends nb_tests;
     longint    last;
     int        events;
     int        errored;
+    int        flagged;
     int        live;
     bit        error_live;
     foreach (records[i]) env.intrude[records[i]] = 1;
@@ -317,6 +318,7 @@ class nb_gap_tests extends nb_tests;
               "%s: the last record is not in the last window slot before replays", what));
     env.write(RegLinkStatus, 32'h1F);
     env.write(RegIntCause, 32'h0C);
+    flagged = env.link_errors(0);
     env.write(RegSpyStart, 0);
     env.write(RegSpyLen, length);
 
@@ -344,6 +346,8 @@ class nb_gap_tests extends nb_tests;
     txns.push_back(access(0, RegEventCount));
     txns.push_back(access(0, RegErrorCount));
     txns.push_back(access(0, RegIntCause));
+    txns.push_back(access(0, RegLinkStatus));
+    txns.push_back(access(0, RegLinkErrors));
     burst(slot_cycle(last) + 1, txns);
     env.check(env.play_active, $sformatf("%s: the playback ended before the counts", what));
     env.check(txns[0].rdata == 32'(events + live) && env.events_read == events + live, $sformatf(
@@ -368,6 +372,19 @@ class nb_gap_tests extends nb_tests;
               txns[2].rdata[7:0],
               env.cause_seen,
               error_live
+              ));
+
+    // the misaligned record flags its link whether its slot is live or not
+    env.check((txns[3].rdata & 32'h371F) == env.link_status(0) && txns[3].rdata[2] &&
+                  txns[4].rdata == 32'(env.link_errors(0)) && txns[4].rdata == 32'(flagged + 1),
+              $sformatf(
+              "%s: LINK_STATUS 0x%08h and LINK_ERRORS %0d of link 0, the model 0x%08h and %0d, expected %0d errors",
+              what,
+              txns[3].rdata,
+              txns[4].rdata,
+              env.link_status(0),
+              env.link_errors(0),
+              flagged + 1
               ));
 
     // live decisions up to the PLAY, none from the records after it, then the replays
