@@ -210,9 +210,10 @@ refusal rules of the interface specification, takes the range of an
 accepted ``READ`` or ``PLAY`` when the command completes, and wraps it at
 the number of entries held. Every readout beat is compared with the entry
 that the range selects, and every replayed decision is evaluated from the
-captured entry. A playback ends at its last entry, at a ``SPY_CTRL.STOP``
-or when ``CTRL.ENABLE`` is cleared, and the entries not yet read are
-dropped. The spy model also predicts the status cycles. It sets
+captured entry. Every slot read while a playback runs, a skipped
+quiet-window slot included, drops its live records without an event. A
+playback ends at its last entry, at a ``SPY_CTRL.STOP`` or when
+``CTRL.ENABLE`` is cleared, and the entries not yet read are dropped. The spy model also predicts the status cycles. It sets
 ``stopped`` at ``r + L``, or in the second cycle after the ``STOP`` when
 that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
