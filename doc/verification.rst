@@ -212,9 +212,10 @@ refusal rules of the interface specification, takes the range of an
 accepted ``READ`` or ``PLAY`` when the command completes, and wraps it at
 the number of entries held. Every readout beat is compared with the entry
 that the range selects, and every replayed decision is evaluated from the
-captured entry. A playback ends at its last entry, at a ``SPY_CTRL.STOP``
-or when ``CTRL.ENABLE`` is cleared, and the entries not yet read are
-dropped. The spy model also predicts the status cycles. It sets
+captured entry. Every slot read while a playback runs, a skipped
+quiet-window slot included, drops its live records without an event. A
+playback ends at its last entry, at a ``SPY_CTRL.STOP`` or when
+``CTRL.ENABLE`` is cleared, and the entries not yet read are dropped. The spy model also predicts the status cycles. It sets
 ``stopped`` at ``r + L``, or in the second cycle after the ``STOP`` when
 that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
@@ -225,7 +226,8 @@ later. The refusal rules use these bits, the range and ``STATUS.running``
 as they stand in the setup cycle of the command, before the read of that
 cycle, and an accepted command acts in its access cycle.
 Every ``SPY_STATUS`` read that completes is compared with the model's
-``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
+``stopped``, ``reading`` and ``playing`` bits and entry count in its setup
+cycle, and every ``SPY_FIRST`` read with the oldest entry then. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
 specification gives no cycle. The spy tests below
@@ -357,6 +359,15 @@ Test                         What it checks                                     
                              cycle in which ``EPOCH`` increments, with ``STATUS``,
                              ``EPOCH`` and ``INT_CAUSE`` read from the next cycle
 ``top_twr:epoch_meet``       the same in the tower build                                15
+``top:status_edges``         register reads one cycle either side of each timing        32
+                             rule: the spy entry count and ``SPY_FIRST`` after
+                             captured reads, at the ring wrap and after a ``STOP``,
+                             ``STATUS.running`` after an ``ENABLE`` clear in each
+                             slot phase, and ``STATUS``, ``EPOCH``, ``INT_CAUSE``
+                             and ``irq_o`` around epoch changes. Live records in
+                             the window slots that a waiting playback skips give
+                             no decision, count or ``EVENT_ERROR``
+``top_twr:status_edges``     the same in the tower build                                26
 ``top:partial_model``        a commit of a model with 38 words never written, on        21
                              purpose: every decision at its cycle with its crossing,
                              epoch, error and playback bits, and the default

@@ -4,6 +4,7 @@ typedef class nb_spy_tests;
 typedef class nb_epoch_tests;
 typedef class nb_spy_edge_tests;
 typedef class nb_clear_tests;
+typedef class nb_gap_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -78,7 +79,7 @@ class nb_tests;
                                                  "spy_read_end_meet", "spy_play_end_meet",
                                                  "spy_commit_play_end", "spy_play_run_start",
                                                  "spy_disable_play", "link_clear_set",
-                                                 "cause_clear_set"})) begin
+                                                 "cause_clear_set", "status_edges"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -113,6 +114,10 @@ class nb_tests;
       "link_clear_set", "cause_clear_set": begin
         nb_clear_tests clears = new(env);
         clears.run_clear(name);
+      end
+      "status_edges": begin
+        nb_gap_tests gaps = new(env);
+        gaps.run_gaps(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();

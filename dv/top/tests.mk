@@ -46,3 +46,4 @@ TOP_TESTS += top:spy_play_run_start
 TOP_TESTS += top:spy_disable_play
 TOP_TESTS += top:link_clear_set
 TOP_TESTS += top:cause_clear_set
+TOP_TESTS += top:status_edges
