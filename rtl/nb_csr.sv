@@ -731,6 +731,8 @@ module nb_csr
                status_clear_o[l] == ((wr && (reg_sel == RegLinkStatus) && (int'(link_index) == l))
                ? link_status_wdata.sticky : '0))
   end
+  // the setup phase lasts one cycle, which the register-port requests rely on
+  `NB_ASSERT(setup_one_cycle, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
   `NB_ASSERT_KNOWN(apb_ready_known, apb_pready_o)
   `NB_ASSERT_KNOWN(apb_error_known, apb_pslverr_o)
   `NB_ASSERT_KNOWN(apb_data_known, apb_pready_o ? apb_prdata_o : '0)
