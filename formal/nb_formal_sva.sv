@@ -819,9 +819,9 @@ bind nb_fsel nb_fold_stage_sva #(
     .fv_valid_i,
     .fv_bank_i,
     .fv_tag_i     ('0),
-    .stage_valid_i(fanout_valid_q),
-    .stage_phase_i(fanout_phase_q),
-    .stage_bank_i (fanout_bank_q),
+    .stage_valid_i(fanout_stage_q.valid),
+    .stage_phase_i(fanout_stage_q.phase),
+    .stage_bank_i (fanout_stage_q.bank),
     .stage_tag_i  ('0)
 );
 
@@ -833,9 +833,9 @@ bind nb_fsel nb_fold_stage_sva #(
     .fv_valid_i,
     .fv_bank_i,
     .fv_tag_i     ('0),
-    .stage_valid_i(gather_valid_q),
-    .stage_phase_i(gather_phase_q),
-    .stage_bank_i (gather_bank_q),
+    .stage_valid_i(gather_stage_q.valid),
+    .stage_phase_i(gather_stage_q.phase),
+    .stage_bank_i (gather_stage_q.bank),
     .stage_tag_i  ('0)
 );
 
@@ -847,9 +847,9 @@ bind nb_fsel nb_fold_stage_sva #(
     .fv_valid_i,
     .fv_bank_i,
     .fv_tag_i     ('0),
-    .stage_valid_i(node_valid_q),
-    .stage_phase_i(node_phase_q),
-    .stage_bank_i (node_bank_q),
+    .stage_valid_i(node_stage_q.valid),
+    .stage_phase_i(node_stage_q.phase),
+    .stage_bank_i (node_stage_q.bank),
     .stage_tag_i  ('0)
 );
 
@@ -861,9 +861,9 @@ bind nb_tree_engine nb_fold_stage_sva #(
     .fv_valid_i,
     .fv_bank_i,
     .fv_tag_i     ('0),
-    .stage_valid_i(compare_valid_q),
-    .stage_phase_i(compare_phase_q),
-    .stage_bank_i (compare_bank_q),
+    .stage_valid_i(compare_stage_q.valid),
+    .stage_phase_i(compare_stage_q.phase),
+    .stage_bank_i (compare_stage_q.bank),
     .stage_tag_i  ('0)
 );
 

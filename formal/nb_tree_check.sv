@@ -53,9 +53,9 @@ bind nb_fsel nb_fold_stage_check #(
     .rst_ni,
     .fv_valid_i,
     .fv_bank_i,
-    .stage_valid_i(fanout_valid_q),
-    .stage_phase_i(fanout_phase_q),
-    .stage_bank_i (fanout_bank_q)
+    .stage_valid_i(fanout_stage_q.valid),
+    .stage_phase_i(fanout_stage_q.phase),
+    .stage_bank_i (fanout_stage_q.bank)
 );
 
 bind nb_fsel nb_fold_stage_check #(
@@ -65,9 +65,9 @@ bind nb_fsel nb_fold_stage_check #(
     .rst_ni,
     .fv_valid_i,
     .fv_bank_i,
-    .stage_valid_i(gather_valid_q),
-    .stage_phase_i(gather_phase_q),
-    .stage_bank_i (gather_bank_q)
+    .stage_valid_i(gather_stage_q.valid),
+    .stage_phase_i(gather_stage_q.phase),
+    .stage_bank_i (gather_stage_q.bank)
 );
 
 bind nb_fsel nb_fold_stage_check #(
@@ -77,9 +77,9 @@ bind nb_fsel nb_fold_stage_check #(
     .rst_ni,
     .fv_valid_i,
     .fv_bank_i,
-    .stage_valid_i(node_valid_q),
-    .stage_phase_i(node_phase_q),
-    .stage_bank_i (node_bank_q)
+    .stage_valid_i(node_stage_q.valid),
+    .stage_phase_i(node_stage_q.phase),
+    .stage_bank_i (node_stage_q.bank)
 );
 
 bind nb_tree_engine nb_fold_stage_check #(
@@ -89,9 +89,9 @@ bind nb_tree_engine nb_fold_stage_check #(
     .rst_ni,
     .fv_valid_i,
     .fv_bank_i,
-    .stage_valid_i(compare_valid_q),
-    .stage_phase_i(compare_phase_q),
-    .stage_bank_i (compare_bank_q)
+    .stage_valid_i(compare_stage_q.valid),
+    .stage_phase_i(compare_stage_q.phase),
+    .stage_bank_i (compare_stage_q.bank)
 );
 
 bind nb_tree_engine nb_fold_stage_check #(

@@ -343,35 +343,35 @@ module nb_tree_fv
 
     assign stage_valid = {
       `FV_ENGINE.leaf_valid_o,
-      `FV_ENGINE.compare_valid_q,
-      `FV_ENGINE.u_fsel.node_valid_q,
-      `FV_ENGINE.u_fsel.gather_valid_q,
-      `FV_ENGINE.u_fsel.fanout_valid_q
+      `FV_ENGINE.compare_stage_q.valid,
+      `FV_ENGINE.u_fsel.node_stage_q.valid,
+      `FV_ENGINE.u_fsel.gather_stage_q.valid,
+      `FV_ENGINE.u_fsel.fanout_stage_q.valid
     };
     assign stage_phase = {
       `FV_ENGINE.leaf_phase_o,
-      `FV_ENGINE.compare_phase_q,
-      `FV_ENGINE.u_fsel.node_phase_q,
-      `FV_ENGINE.u_fsel.gather_phase_q,
-      `FV_ENGINE.u_fsel.fanout_phase_q
+      `FV_ENGINE.compare_stage_q.phase,
+      `FV_ENGINE.u_fsel.node_stage_q.phase,
+      `FV_ENGINE.u_fsel.gather_stage_q.phase,
+      `FV_ENGINE.u_fsel.fanout_stage_q.phase
     };
     assign stage_bank = {
       `FV_ENGINE.leaf_bank_o,
-      `FV_ENGINE.compare_bank_q,
-      `FV_ENGINE.u_fsel.node_bank_q,
-      `FV_ENGINE.u_fsel.gather_bank_q,
-      `FV_ENGINE.u_fsel.fanout_bank_q
+      `FV_ENGINE.compare_stage_q.bank,
+      `FV_ENGINE.u_fsel.node_stage_q.bank,
+      `FV_ENGINE.u_fsel.gather_stage_q.bank,
+      `FV_ENGINE.u_fsel.fanout_stage_q.bank
     };
 
     always_comb begin
       if (rst_n) begin
         helper_stage_valid : assert (stage_valid == found);
-        helper_tag_valid : assert (u_tree.stage_valid_q == found);
         for (int s = 1; s <= NumStages; s++) begin
+          helper_tag_valid : assert (u_tree.stage_q[s-1].valid == found[s]);
           if (found[s]) begin
             assert ((stage_phase[s] == phase[s]) && (stage_bank[s] == bank[s]));
-            assert ((u_tree.stage_phase_q[s-1] == phase[s])
-                && (u_tree.stage_tag_q[s-1].bank == bank[s]));
+            assert ((u_tree.stage_q[s-1].phase == phase[s])
+                && (u_tree.stage_q[s-1].bank == bank[s]));
           end
         end
         if (found[1]) begin
@@ -511,58 +511,58 @@ module nb_tree_fv
     always_comb begin
       if (rst_n) begin
         helper_unit_fanout :
-        assert ((`FV_UNIT.u_fsel.fanout_valid_q == u_tree.stage_valid_q[0])
-            && (`FV_UNIT.u_fsel.fanout_phase_q == u_tree.stage_phase_q[0])
-            && (`FV_UNIT.u_fsel.fanout_bank_q == u_tree.stage_tag_q[0].bank));
+        assert ((`FV_UNIT.u_fsel.fanout_stage_q.valid == u_tree.stage_q[0].valid)
+            && (`FV_UNIT.u_fsel.fanout_stage_q.phase == u_tree.stage_q[0].phase)
+            && (`FV_UNIT.u_fsel.fanout_stage_q.bank == u_tree.stage_q[0].bank));
         helper_unit_gather :
-        assert ((`FV_UNIT.u_fsel.gather_valid_q == u_tree.stage_valid_q[1])
-            && (`FV_UNIT.u_fsel.gather_phase_q == u_tree.stage_phase_q[1])
-            && (`FV_UNIT.u_fsel.gather_bank_q == u_tree.stage_tag_q[1].bank));
+        assert ((`FV_UNIT.u_fsel.gather_stage_q.valid == u_tree.stage_q[1].valid)
+            && (`FV_UNIT.u_fsel.gather_stage_q.phase == u_tree.stage_q[1].phase)
+            && (`FV_UNIT.u_fsel.gather_stage_q.bank == u_tree.stage_q[1].bank));
         helper_unit_node :
-        assert ((`FV_UNIT.u_fsel.node_valid_q == u_tree.stage_valid_q[2])
-            && (`FV_UNIT.u_fsel.node_phase_q == u_tree.stage_phase_q[2])
-            && (`FV_UNIT.u_fsel.node_bank_q == u_tree.stage_tag_q[2].bank));
+        assert ((`FV_UNIT.u_fsel.node_stage_q.valid == u_tree.stage_q[2].valid)
+            && (`FV_UNIT.u_fsel.node_stage_q.phase == u_tree.stage_q[2].phase)
+            && (`FV_UNIT.u_fsel.node_stage_q.bank == u_tree.stage_q[2].bank));
         helper_unit_compare :
-        assert ((`FV_UNIT.compare_valid_q == u_tree.stage_valid_q[3])
-            && (`FV_UNIT.compare_phase_q == u_tree.stage_phase_q[3])
-            && (`FV_UNIT.compare_bank_q == u_tree.stage_tag_q[3].bank));
+        assert ((`FV_UNIT.compare_stage_q.valid == u_tree.stage_q[3].valid)
+            && (`FV_UNIT.compare_stage_q.phase == u_tree.stage_q[3].phase)
+            && (`FV_UNIT.compare_stage_q.bank == u_tree.stage_q[3].bank));
         helper_unit_leaf :
-        assert ((`FV_UNIT.leaf_valid_q == u_tree.stage_valid_q[4])
-            && (`FV_UNIT.leaf_phase_q == u_tree.stage_phase_q[4])
-            && (`FV_UNIT.leaf_bank_q == u_tree.stage_tag_q[4].bank));
+        assert ((`FV_UNIT.leaf_stage_q.valid == u_tree.stage_q[4].valid)
+            && (`FV_UNIT.leaf_stage_q.phase == u_tree.stage_q[4].phase)
+            && (`FV_UNIT.leaf_stage_q.bank == u_tree.stage_q[4].bank));
         helper_fanout :
-        assert ((`FV_COPY.u_fsel.fanout_valid_q == `FV_UNIT.u_fsel.fanout_valid_q)
-            && (`FV_COPY.u_fsel.fanout_phase_q == `FV_UNIT.u_fsel.fanout_phase_q)
-            && (`FV_COPY.u_fsel.fanout_bank_q == '0));
+        assert ((`FV_COPY.u_fsel.fanout_stage_q.valid == `FV_UNIT.u_fsel.fanout_stage_q.valid)
+            && (`FV_COPY.u_fsel.fanout_stage_q.phase == `FV_UNIT.u_fsel.fanout_stage_q.phase)
+            && (`FV_COPY.u_fsel.fanout_stage_q.bank == '0));
         helper_gather :
-        assert ((`FV_COPY.u_fsel.gather_valid_q == `FV_UNIT.u_fsel.gather_valid_q)
-            && (`FV_COPY.u_fsel.gather_phase_q == `FV_UNIT.u_fsel.gather_phase_q)
-            && (`FV_COPY.u_fsel.gather_bank_q == '0));
+        assert ((`FV_COPY.u_fsel.gather_stage_q.valid == `FV_UNIT.u_fsel.gather_stage_q.valid)
+            && (`FV_COPY.u_fsel.gather_stage_q.phase == `FV_UNIT.u_fsel.gather_stage_q.phase)
+            && (`FV_COPY.u_fsel.gather_stage_q.bank == '0));
         helper_node :
-        assert ((`FV_COPY.u_fsel.node_valid_q == `FV_UNIT.u_fsel.node_valid_q)
-            && (`FV_COPY.u_fsel.node_phase_q == `FV_UNIT.u_fsel.node_phase_q)
-            && (`FV_COPY.u_fsel.node_bank_q == '0));
+        assert ((`FV_COPY.u_fsel.node_stage_q.valid == `FV_UNIT.u_fsel.node_stage_q.valid)
+            && (`FV_COPY.u_fsel.node_stage_q.phase == `FV_UNIT.u_fsel.node_stage_q.phase)
+            && (`FV_COPY.u_fsel.node_stage_q.bank == '0));
         helper_compare :
-        assert ((`FV_COPY.compare_valid_q == `FV_UNIT.compare_valid_q)
-            && (`FV_COPY.compare_phase_q == `FV_UNIT.compare_phase_q)
-            && (`FV_COPY.compare_bank_q == '0));
+        assert ((`FV_COPY.compare_stage_q.valid == `FV_UNIT.compare_stage_q.valid)
+            && (`FV_COPY.compare_stage_q.phase == `FV_UNIT.compare_stage_q.phase)
+            && (`FV_COPY.compare_stage_q.bank == '0));
         helper_leaf :
-        assert ((`FV_COPY.leaf_valid_q == `FV_UNIT.leaf_valid_q)
-            && (`FV_COPY.leaf_phase_q == `FV_UNIT.leaf_phase_q)
-            && (`FV_COPY.leaf_bank_q == '0));
-        if (`FV_UNIT.u_fsel.fanout_valid_q) begin
+        assert ((`FV_COPY.leaf_stage_q.valid == `FV_UNIT.leaf_stage_q.valid)
+            && (`FV_COPY.leaf_stage_q.phase == `FV_UNIT.leaf_stage_q.phase)
+            && (`FV_COPY.leaf_stage_q.bank == '0));
+        if (`FV_UNIT.u_fsel.fanout_stage_q.valid) begin
           helper_features : assert (`FV_COPY.u_fsel.feature_q == `FV_UNIT.u_fsel.feature_q);
         end
-        if (`FV_UNIT.u_fsel.gather_valid_q && (`FV_UNIT.u_fsel.gather_bank_q == watch_bank_q)) begin
+        if (`FV_UNIT.u_fsel.gather_stage_q.valid && (`FV_UNIT.u_fsel.gather_stage_q.bank == watch_bank_q)) begin
           helper_gather_data : assert (`FV_COPY.u_fsel.gather_q == `FV_UNIT.u_fsel.gather_q);
         end
-        if (`FV_UNIT.u_fsel.node_valid_q && (`FV_UNIT.u_fsel.node_bank_q == watch_bank_q)) begin
+        if (`FV_UNIT.u_fsel.node_stage_q.valid && (`FV_UNIT.u_fsel.node_stage_q.bank == watch_bank_q)) begin
           helper_node_data : assert (`FV_COPY.u_fsel.node_x_q == `FV_UNIT.u_fsel.node_x_q);
         end
-        if (`FV_UNIT.compare_valid_q && (`FV_UNIT.compare_bank_q == watch_bank_q)) begin
+        if (`FV_UNIT.compare_stage_q.valid && (`FV_UNIT.compare_stage_q.bank == watch_bank_q)) begin
           helper_compare_data : assert (`FV_COPY.go_left_q == `FV_UNIT.go_left_q);
         end
-        if (`FV_UNIT.leaf_valid_q && (`FV_UNIT.leaf_bank_q == watch_bank_q)) begin
+        if (`FV_UNIT.leaf_stage_q.valid && (`FV_UNIT.leaf_stage_q.bank == watch_bank_q)) begin
           helper_leaf_data :
           assert ((`FV_COPY.leaf_q == `FV_UNIT.leaf_q) && (`FV_COPY.class_q == `FV_UNIT.class_q));
         end
@@ -577,11 +577,11 @@ module nb_tree_fv
   always_comb begin
     helper_started : assert (started_q || !rst_n);
     if (rst_n) begin
-      helper_tag_valid : assert (u_copy.stage_valid_q == u_tree.stage_valid_q);
-      helper_tag_phase : assert (u_copy.stage_phase_q == u_tree.stage_phase_q);
       for (int k = 0; k < Depth; k++) begin
-        if (u_tree.stage_valid_q[k]) begin
-          assert (u_copy.stage_tag_q[k].bank == '0);
+        helper_tag_valid : assert (u_copy.stage_q[k].valid == u_tree.stage_q[k].valid);
+        helper_tag_phase : assert (u_copy.stage_q[k].phase == u_tree.stage_q[k].phase);
+        if (u_tree.stage_q[k].valid) begin
+          assert (u_copy.stage_q[k].bank == '0);
           assert (u_copy.stage_tag_q[k].epoch == u_tree.stage_tag_q[k].epoch);
         end
       end

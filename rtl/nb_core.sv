@@ -25,7 +25,7 @@ module nb_core
     input  logic                                          apb_pwrite_i,
     input  logic      [  ApbAddrWidth-1:0]                apb_paddr_i,
     input  logic      [  ApbDataWidth-1:0]                apb_pwdata_i,
-    input  logic      [ApbDataWidth/8-1:0]                apb_pstrb_i,
+    input  logic      [ApbStrobeWidth-1:0]                apb_pstrb_i,
     input  logic      [  ApbProtWidth-1:0]                apb_pprot_i,
     output logic      [  ApbDataWidth-1:0]                apb_prdata_o,
     output logic                                          apb_pready_o,
@@ -49,8 +49,9 @@ module nb_core
 
   `NB_ASSERT_INIT(hold_covers_flight, EpochHoldCycles + CopyLatency > Latency - LatLnk + 1)
 
-  `NB_ASSERT_INIT(trees_multiple_of_four,
-                  (NumTrees % SlotCycles == 0) && (NumTrees >= SlotCycles) && (NumTrees <= 128))
+  `NB_ASSERT_INIT(
+      trees_multiple_of_four,
+      (NumTrees % SlotCycles == 0) && (NumTrees >= SlotCycles) && (NumTrees <= MaxTrees))
 
   // reset
   // The pin asserts every copy at once. The release is synchronized once and then retimed by one
@@ -394,7 +395,7 @@ module nb_core
       .sine_we_i     (sine_we),
       .sine_addr_i   (sine_addr),
       .sine_wdata_i  (sine_wdata),
-      .sine_raddr_i  (apb_paddr_i[2+:SineIndexWidth]),
+      .sine_raddr_i  (apb_paddr_i[ApbByteWidth+:SineIndexWidth]),
       .sine_rdata_o  (sine_rdata),
       .fv_valid_o    (fv_valid),
       .fv_o          (fv),

@@ -11,7 +11,7 @@ module nb_csr_model
     input  logic                                 data_sel_i,
     input  logic                                 addr_write_i,
     input  logic                                 write_i,
-    input  logic            [ApbDataWidth/8-1:0] strb_i,
+    input  logic            [ApbStrobeWidth-1:0] strb_i,
     input  logic            [  ApbDataWidth-1:0] wdata_i,
     // answer
     output logic                                 wait_o,

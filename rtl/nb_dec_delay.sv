@@ -28,6 +28,7 @@ module nb_dec_delay
 
   // shortest distance served by the macros
   localparam index_t LineDistance = index_t'(3);
+  localparam index_t OlderDistance = index_t'(2);
 
   `NB_ASSERT_INIT(depth_matches_index, Depth == (1 << OutDelayWidth))
 
@@ -129,7 +130,7 @@ module nb_dec_delay
     end else if (distance_i == index_t'(1)) begin
       valid_o = held_valid_i;
       data_o  = held_data_i;
-    end else if (distance_i == index_t'(2)) begin
+    end else if (distance_i == OlderDistance) begin
       valid_o = older_valid_q;
       data_o  = older_data_q;
     end else begin

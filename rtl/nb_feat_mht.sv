@@ -31,6 +31,8 @@ module nb_feat_mht
   localparam int unsigned GroupCountWidth = $clog2(GroupSize + 1);
   // totals ready 6 cycles after the event
   localparam int unsigned Latency = SlotCycles + 2;
+  // read, table and product stages ahead of the first group sum
+  localparam int unsigned SumStage = 3;
 
   localparam int signed FeatureMax = (1 <<< (FeatureWidth - 1)) - 1;
   localparam int signed FeatureMin = -(1 <<< (FeatureWidth - 1));
@@ -191,8 +193,8 @@ module nb_feat_mht
   end
 
   // groups 0 to 2 accumulate, group 3 joins in the output cycle
-  assign accumulate_first = valid_q[3];
-  assign accumulate = |valid_q[SlotCycles+1:3];
+  assign accumulate_first = valid_q[SumStage];
+  assign accumulate = |valid_q[SlotCycles+1:SumStage];
 
   // the sums are reset although the first group drops them, because the
   // netlist folds that select into the adders and would carry x from an

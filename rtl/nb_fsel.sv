@@ -35,39 +35,29 @@ module nb_fsel
   end
 
   // fold sequencer
-  logic   fanout_valid_d;
-  logic   fanout_valid_q;
-  phase_t fanout_phase_d;
-  phase_t fanout_phase_q;
-  bank_t  fanout_bank_d;
-  bank_t  fanout_bank_q;
+  fold_stage_t fanout_stage_d;
+  fold_stage_t fanout_stage_q;
 
-  assign fanout_valid_d = fv_valid_i | (fanout_valid_q & (fanout_phase_q != LastPhase));
-  assign fanout_phase_d = fv_valid_i ? '0 : fanout_phase_q + phase_t'(1);
-  assign fanout_bank_d  = fv_valid_i ? fv_bank_i : fanout_bank_q;
+  assign fanout_stage_d.valid = fv_valid_i | (fanout_stage_q.valid & (fanout_stage_q.phase != LastPhase));
+  assign fanout_stage_d.phase = fv_valid_i ? '0 : fanout_stage_q.phase + phase_t'(1);
+  assign fanout_stage_d.bank = fv_valid_i ? fv_bank_i : fanout_stage_q.bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fanout_valid_q <= 1'b0;
-      fanout_phase_q <= '0;
-      fanout_bank_q  <= '0;
+      fanout_stage_q <= '0;
     end else begin
-      fanout_valid_q <= fanout_valid_d;
-      fanout_phase_q <= fanout_phase_d;
-      fanout_bank_q  <= fanout_bank_d;
+      fanout_stage_q <= fanout_stage_d;
     end
   end
 
   // gather
-  feature_t [GatherWidth-1:0] gather_d;
-  feature_t [GatherWidth-1:0] gather_q;
-  logic                       gather_valid_q;
-  phase_t                     gather_phase_q;
-  bank_t                      gather_bank_q;
+  feature_t    [GatherWidth-1:0] gather_d;
+  feature_t    [GatherWidth-1:0] gather_q;
+  fold_stage_t                   gather_stage_q;
 
   always_comb begin
     for (int g = 0; g < GatherWidth; g++) begin
-      gather_d[g] = feature_q[feature_index_i[fanout_bank_q][fanout_phase_q][g]];
+      gather_d[g] = feature_q[feature_index_i[fanout_stage_q.bank][fanout_stage_q.phase][g]];
     end
   end
 
@@ -77,26 +67,20 @@ module nb_fsel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gather_valid_q <= 1'b0;
-      gather_phase_q <= '0;
-      gather_bank_q  <= '0;
+      gather_stage_q <= '0;
     end else begin
-      gather_valid_q <= fanout_valid_q;
-      gather_phase_q <= fanout_phase_q;
-      gather_bank_q  <= fanout_bank_q;
+      gather_stage_q <= fanout_stage_q;
     end
   end
 
   // node select
-  feature_t [NumNodes-1:0] node_x_d;
-  feature_t [NumNodes-1:0] node_x_q;
-  logic                    node_valid_q;
-  phase_t                  node_phase_q;
-  bank_t                   node_bank_q;
+  feature_t    [NumNodes-1:0] node_x_d;
+  feature_t    [NumNodes-1:0] node_x_q;
+  fold_stage_t                node_stage_q;
 
   always_comb begin
     for (int n = 0; n < NumNodes; n++) begin
-      node_x_d[n] = gather_q[node_sel_i[gather_bank_q][gather_phase_q][n]];
+      node_x_d[n] = gather_q[node_sel_i[gather_stage_q.bank][gather_stage_q.phase][n]];
     end
   end
 
@@ -106,25 +90,23 @@ module nb_fsel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      node_valid_q <= 1'b0;
-      node_phase_q <= '0;
-      node_bank_q  <= '0;
+      node_stage_q <= '0;
     end else begin
-      node_valid_q <= gather_valid_q;
-      node_phase_q <= gather_phase_q;
-      node_bank_q  <= gather_bank_q;
+      node_stage_q <= gather_stage_q;
     end
   end
 
-  assign node_valid_o = node_valid_q;
-  assign node_phase_o = node_phase_q;
-  assign node_bank_o  = node_bank_q;
+  assign node_valid_o = node_stage_q.valid;
+  assign node_phase_o = node_stage_q.phase;
+  assign node_bank_o  = node_stage_q.bank;
   assign node_x_o     = node_x_q;
 
   // checks
   logic fanout_more;
+  logic fanout_folding;
 
-  assign fanout_more = fanout_valid_q && fanout_phase_q != LastPhase;
+  assign fanout_more    = fanout_stage_q.valid && fanout_stage_q.phase != LastPhase;
+  assign fanout_folding = fanout_stage_q.valid && fanout_stage_q.phase != '0;
 
   `NB_ASSERT_INIT(fold_fits_phase, SlotCycles == (1 << PhaseWidth))
   `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
@@ -133,8 +115,8 @@ module nb_fsel
   `NB_ASSERT_NEVER(event_while_busy, fv_valid_i && fanout_more)
 
   // the gated fanout register holds the event through its fold
-  `NB_ASSERT(features_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(feature_q))
-  `NB_ASSERT(bank_held, fanout_valid_q && fanout_phase_q != '0 |-> $stable(fanout_bank_q))
+  `NB_ASSERT(features_held, fanout_folding |-> $stable(feature_q))
+  `NB_ASSERT(bank_held, fanout_folding |-> $stable(fanout_stage_q.bank))
 
   // every event leaves as one node cycle per phase, in order, with its own bank
   `NB_ASSERT(

@@ -6,30 +6,30 @@ module nb_lnk_align
     parameter  int unsigned LinkWidth   = ObjLinkWidth,
     localparam int unsigned RecordWidth = BeatsPerEvent * LinkWidth
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           active_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               active_i,
     // record from the framing checker
-    input  logic                           rec_valid_i,
-    input  crossing_t                      rec_crossing_i,
-    input  logic      [   RecordWidth-1:0] rec_data_i,
-    input  logic                           rec_framing_i,
-    input  logic                           rec_missing_i,
-    input  logic                           rec_resync_i,
+    input  logic                               rec_valid_i,
+    input  crossing_t                          rec_crossing_i,
+    input  logic      [       RecordWidth-1:0] rec_data_i,
+    input  logic                               rec_framing_i,
+    input  logic                               rec_missing_i,
+    input  logic                               rec_resync_i,
     // slot numbering
-    input  logic      [     LeadWidth-1:0] slot_i,
-    input  logic      [     SlotTable-1:0] slot_valid_i,
-    input  crossing_t [     SlotTable-1:0] slot_crossing_i,
+    input  logic      [         LeadWidth-1:0] slot_i,
+    input  logic      [         SlotTable-1:0] slot_valid_i,
+    input  crossing_t [         SlotTable-1:0] slot_crossing_i,
     // read of the entry for slot_i
-    input  logic                           read_i,
-    output logic                           entry_valid_o,
-    output logic      [   RecordWidth-1:0] entry_data_o,
-    output logic      [LinkStickyBits-1:0] entry_flags_o,
+    input  logic                               read_i,
+    output logic                               entry_valid_o,
+    output logic      [       RecordWidth-1:0] entry_data_o,
+    output logic      [    LinkStickyBits-1:0] entry_flags_o,
     // status
-    output logic      [LinkStickyBits-1:0] status_set_o,
-    output logic      [               1:0] count_inc_o,
-    output logic                           locked_o,
-    output logic      [     LeadWidth-1:0] lead_o
+    output logic      [    LinkStickyBits-1:0] status_set_o,
+    output logic      [LinkIncrementWidth-1:0] count_inc_o,
+    output logic                               locked_o,
+    output logic      [         LeadWidth-1:0] lead_o
 );
 
   localparam int unsigned CountWidth = $clog2(LockCount);
@@ -65,6 +65,7 @@ module nb_lnk_align
   link_flags_t                                   write_flags;
   logic                                          read_mismatch;
   logic                                          read_counted;
+  logic                                          write_counted;
 
   // crossing matches against the slots from the next read on, and the last three read
   for (genvar k = 0; k < AlignDepth; k++) begin : g_match
@@ -186,6 +187,7 @@ module nb_lnk_align
       && !(flags_q[slot_i][FlagMisaligned] || flags_q[slot_i][FlagLate])
       && (crossing_q[slot_i] != slot_crossing_i[CurrentSlot]);
   assign read_counted = read_i && read_mismatch && (flags_q[slot_i] == '0);
+  assign write_counted = drop || (write && (write_flags != '0));
   assign entry_valid_o = valid_q[slot_i];
   assign entry_data_o = valid_q[slot_i] ? data_q[slot_i] : '0;
   assign entry_flags_o = flags_q[slot_i] | (link_flags_t'(read_mismatch) << FlagMisaligned);
@@ -207,7 +209,7 @@ module nb_lnk_align
     end
   end
 
-  assign count_inc_o = 2'((drop || (write && (write_flags != '0)))) + 2'(read_counted);
+  assign count_inc_o = LinkIncrementWidth'(write_counted) + LinkIncrementWidth'(read_counted);
   assign locked_o = locked_q;
   assign lead_o = lead_q;
 

@@ -74,6 +74,7 @@ package nb_pkg;
 
   typedef logic [LinkStickyBits-1:0] link_flags_t;
   localparam int unsigned LinkCountWidth = 16;
+  localparam int unsigned LinkIncrementWidth = 2;
 
   typedef struct packed {
     logic [LeadWidth-1:0] lead;
@@ -150,6 +151,7 @@ package nb_pkg;
   localparam int unsigned ClassWidth = 2;
   localparam int unsigned NumClasses = 4;
   localparam int unsigned TreeRecordWidth = 1024;
+  localparam int unsigned MaxTrees = 128;
 
   typedef logic [FeatureIndexWidth-1:0] feature_index_t;
   typedef logic [NodeSelWidth-1:0] node_sel_t;
@@ -193,14 +195,15 @@ package nb_pkg;
   // cut definition, one 64-bit slot per algorithm in the cut rows
   localparam int unsigned CutSlotWidth = 64;
   localparam int unsigned CutsPerRow = 8;
+  localparam int unsigned CutFieldsWidth = 2 * (ScoreWidth + ClassWidth) + 1;
 
   typedef struct packed {
-    logic [CutSlotWidth-42:0] reserved;
-    logic                     use_b;
-    class_t                   class_b;
-    score_t                   cut_b;
-    class_t                   class_a;
-    score_t                   cut_a;
+    logic [CutSlotWidth-CutFieldsWidth-1:0] reserved;
+    logic                                   use_b;
+    class_t                                 class_b;
+    score_t                                 cut_b;
+    class_t                                 class_a;
+    score_t                                 cut_a;
   } cut_def_t;
 
   // model rows
@@ -221,6 +224,13 @@ package nb_pkg;
   localparam int unsigned NumBanks = 2;
 
   typedef logic bank_t;
+
+  // one stage of the tree fold
+  typedef struct packed {
+    logic   valid;
+    phase_t phase;
+    bank_t  bank;
+  } fold_stage_t;
 
   // cycles from the copy start to the first row on the model write bus
   localparam int unsigned CopyLatency = 2;
@@ -289,57 +299,85 @@ package nb_pkg;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned ApbProtWidth = 3;
+  localparam int unsigned ApbStrobeWidth = ApbDataWidth / 8;
+  localparam int unsigned ApbByteWidth = $clog2(ApbStrobeWidth);
 
   // spy readout stream
   localparam int unsigned SpyStreamWidth = 64;
 
   // register layouts
+  localparam int unsigned IdMagicWidth = 16;
+  localparam int unsigned IdVersionWidth = 8;
+  localparam int unsigned IdReservedWidth = ApbDataWidth - IdMagicWidth - IdVersionWidth - 1;
+
+  localparam int unsigned ConfigTreesWidth = 9;
+  localparam int unsigned ConfigLinksWidth = 3;
+  localparam int unsigned ConfigClassesWidth = 3;
+  localparam int unsigned ConfigReservedWidth = ApbDataWidth - ConfigClassesWidth
+      - ConfigLinksWidth - ConfigTreesWidth;
+
+  localparam int unsigned CtrlBits = 3;
+  localparam int unsigned CtrlReservedWidth = ApbDataWidth - CtrlBits;
+
+  localparam int unsigned StatusBits = 5;
+  localparam int unsigned StatusEpochLsb = 8;
+  localparam int unsigned StatusLowReservedWidth = StatusEpochLsb - StatusBits;
+  localparam int unsigned StatusHighReservedWidth = ApbDataWidth - StatusEpochLsb - EpochWidth;
+
+  localparam int unsigned ModelAddrReservedWidth = ApbDataWidth - RowAddrWidth - WordIndexWidth;
+
+  localparam int unsigned LinkStatusPhaseLsb = 8;
+  localparam int unsigned LinkStatusLeadLsb = 12;
+  localparam int unsigned LinkStatusLowReservedWidth = LinkStatusPhaseLsb - LinkStickyBits;
+  localparam int unsigned LinkStatusHighReservedWidth = ApbDataWidth - LinkStatusLeadLsb
+      - LeadWidth;
+
   typedef struct packed {
-    logic [15:0] magic;
-    logic [7:0]  version;
-    logic [6:0]  reserved;
-    logic        tower;
+    logic [IdMagicWidth-1:0]    magic;
+    logic [IdVersionWidth-1:0]  version;
+    logic [IdReservedWidth-1:0] reserved;
+    logic                       tower;
   } id_reg_t;
 
   typedef struct packed {
-    logic [16:0] reserved;
-    logic [2:0]  classes;
-    logic [2:0]  links;
-    logic [8:0]  trees;
+    logic [ConfigReservedWidth-1:0] reserved;
+    logic [ConfigClassesWidth-1:0]  classes;
+    logic [ConfigLinksWidth-1:0]    links;
+    logic [ConfigTreesWidth-1:0]    trees;
   } config_reg_t;
 
   typedef struct packed {
-    logic [28:0] reserved;
-    logic        commit;
-    logic        resync;
-    logic        enable;
+    logic [CtrlReservedWidth-1:0] reserved;
+    logic                         commit;
+    logic                         resync;
+    logic                         enable;
   } ctrl_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved_high;
-    epoch_t      epoch;
-    logic [2:0]  reserved_low;
-    logic        restart_scheduled;
-    logic        model_valid;
-    logic        copying;
-    logic        pending;
-    logic        running;
+    logic [StatusHighReservedWidth-1:0] reserved_high;
+    epoch_t                             epoch;
+    logic [StatusLowReservedWidth-1:0]  reserved_low;
+    logic                               restart_scheduled;
+    logic                               model_valid;
+    logic                               copying;
+    logic                               pending;
+    logic                               running;
   } status_reg_t;
 
   typedef struct packed {
-    logic [18:0]               reserved;
-    row_addr_t                 row;
-    logic [WordIndexWidth-1:0] word;
+    logic [ModelAddrReservedWidth-1:0] reserved;
+    row_addr_t                         row;
+    logic [WordIndexWidth-1:0]         word;
   } model_addr_reg_t;
 
   typedef struct packed {
-    logic [17:0]          reserved_high;
-    logic [LeadWidth-1:0] lead;
-    logic                 reserved_mid;
-    logic                 locked;
-    phase_t               beat3_phase;
-    logic [2:0]           reserved_low;
-    link_flags_t          sticky;
+    logic [LinkStatusHighReservedWidth-1:0] reserved_high;
+    logic [LeadWidth-1:0]                   lead;
+    logic                                   reserved_mid;
+    logic                                   locked;
+    phase_t                                 beat3_phase;
+    logic [LinkStatusLowReservedWidth-1:0]  reserved_low;
+    link_flags_t                            sticky;
   } link_status_reg_t;
 
   // interrupt causes

@@ -17,7 +17,9 @@ module nb_ram_2p #(
 );
 
   // only the platform macro sizes are allowed, in simulation too
-  localparam bit IsRegfile64x64 = (Width == 64) && (Depth == 64);
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroDepth = 64;
+  localparam bit IsRegfile64x64 = (Width == MacroWidth) && (Depth == MacroDepth);
 
   if (!IsRegfile64x64) begin : gen_size_check
     $error("nb_ram_2p: no macro of %0d x %0d", Depth, Width);

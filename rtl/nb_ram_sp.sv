@@ -14,8 +14,11 @@ module nb_ram_sp #(
 );
 
   // only the platform macro sizes are allowed, in simulation too
-  localparam bit IsRam256x32 = (Width == 32) && (Depth == 256);
-  localparam bit IsRam256x256 = (Width == 256) && (Depth == 256);
+  localparam int unsigned MacroDepth = 256;
+  localparam int unsigned NarrowMacroWidth = 32;
+  localparam int unsigned WideMacroWidth = 256;
+  localparam bit IsRam256x32 = (Width == NarrowMacroWidth) && (Depth == MacroDepth);
+  localparam bit IsRam256x256 = (Width == WideMacroWidth) && (Depth == MacroDepth);
 
   if (!(IsRam256x32 || IsRam256x256)) begin : gen_size_check
     $error("nb_ram_sp: no macro of %0d x %0d", Depth, Width);

@@ -20,7 +20,7 @@ module nb_top_obj
     input  logic                                               apb_pwrite_i,
     input  logic [         ApbAddrWidth-1:0]                   apb_paddr_i,
     input  logic [         ApbDataWidth-1:0]                   apb_pwdata_i,
-    input  logic [       ApbDataWidth/8-1:0]                   apb_pstrb_i,
+    input  logic [       ApbStrobeWidth-1:0]                   apb_pstrb_i,
     input  logic [         ApbProtWidth-1:0]                   apb_pprot_i,
     output logic [         ApbDataWidth-1:0]                   apb_prdata_o,
     output logic                                               apb_pready_o,

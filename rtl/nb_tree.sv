@@ -101,32 +101,39 @@ module nb_tree
   end
 
   // tag pipeline, one slice per stage
-  logic   [Depth-1:0] stage_valid_q;
-  phase_t [Depth-1:0] stage_phase_q;
-  tag_t   [Depth-1:0] stage_tag_q;
-  logic               first_valid_d;
-  phase_t             first_phase_d;
-  tag_t               first_tag_d;
+  // The bank travels in the fold stage, so the tag copy holds its bank field at zero and the
+  // output takes the bank back from the stage.
+  fold_stage_t [Depth-1:0] stage_q;
+  tag_t        [Depth-1:0] stage_tag_q;
+  fold_stage_t             first_stage_d;
+  tag_t                    first_tag_d;
 
-  assign first_valid_d = fv_valid_i | (stage_valid_q[0] & (stage_phase_q[0] != LastPhase));
-  assign first_phase_d = fv_valid_i ? '0 : stage_phase_q[0] + phase_t'(1);
-  assign first_tag_d   = fv_valid_i ? fv_tag_i : stage_tag_q[0];
+  assign first_stage_d.valid = fv_valid_i | (stage_q[0].valid & (stage_q[0].phase != LastPhase));
+  assign first_stage_d.phase = fv_valid_i ? '0 : stage_q[0].phase + phase_t'(1);
+  assign first_stage_d.bank  = fv_valid_i ? fv_tag_i.bank : stage_q[0].bank;
+
+  always_comb begin
+    first_tag_d      = fv_valid_i ? fv_tag_i : stage_tag_q[0];
+    first_tag_d.bank = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
-      stage_phase_q <= '0;
-      stage_tag_q   <= '0;
+      stage_q     <= '0;
+      stage_tag_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[Depth-2:0], first_valid_d};
-      stage_phase_q <= {stage_phase_q[Depth-2:0], first_phase_d};
-      stage_tag_q   <= {stage_tag_q[Depth-2:0], first_tag_d};
+      stage_q     <= {stage_q[Depth-2:0], first_stage_d};
+      stage_tag_q <= {stage_tag_q[Depth-2:0], first_tag_d};
     end
   end
 
-  assign leaf_valid_o = stage_valid_q[Depth-1];
-  assign leaf_phase_o = stage_phase_q[Depth-1];
-  assign leaf_tag_o   = stage_tag_q[Depth-1];
+  assign leaf_valid_o = stage_q[Depth-1].valid;
+  assign leaf_phase_o = stage_q[Depth-1].phase;
+
+  always_comb begin
+    leaf_tag_o      = stage_tag_q[Depth-1];
+    leaf_tag_o.bank = stage_q[Depth-1].bank;
+  end
 
   // checks
   logic leaf_first;
@@ -146,8 +153,8 @@ module nb_tree
       end
     end
     for (int k = 0; k < ReadStages; k++) begin
-      if (stage_valid_q[k]) begin
-        bank_in_use[stage_tag_q[k].bank] = 1'b1;
+      if (stage_q[k].valid) begin
+        bank_in_use[stage_q[k].bank] = 1'b1;
       end
     end
   end
@@ -159,7 +166,7 @@ module nb_tree
   `NB_ASSERT_KNOWN(leaf_valid_known, leaf_valid_o)
   `NB_ASSERT(leaf_control_known, leaf_valid_o |-> !$isunknown({leaf_phase_o, leaf_tag_o}))
   `NB_ASSERT_NEVER(event_while_busy,
-                   fv_valid_i && stage_valid_q[0] && stage_phase_q[0] != LastPhase)
+                   fv_valid_i && stage_q[0].valid && stage_q[0].phase != LastPhase)
   `NB_ASSERT(tag_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_tag_o))
 
   // every event leaves as one leaf cycle per phase, in order, with its own tag

@@ -41,10 +41,8 @@ module nb_tree_engine
   );
 
   // gather and node select
-  logic                    node_valid;
-  phase_t                  node_phase;
-  bank_t                   node_bank;
-  feature_t [NumNodes-1:0] node_x;
+  fold_stage_t                node_stage;
+  feature_t    [NumNodes-1:0] node_x;
 
   nb_fsel u_fsel (
       .clk_i,
@@ -55,22 +53,20 @@ module nb_tree_engine
       .fv_i,
       .feature_index_i(feature_index),
       .node_sel_i     (node_sel),
-      .node_valid_o   (node_valid),
-      .node_phase_o   (node_phase),
-      .node_bank_o    (node_bank),
+      .node_valid_o   (node_stage.valid),
+      .node_phase_o   (node_stage.phase),
+      .node_bank_o    (node_stage.bank),
       .node_x_o       (node_x)
   );
 
   // compare, equal goes left
-  logic   [NumNodes-1:0] go_left_d;
-  logic   [NumNodes-1:0] go_left_q;
-  logic                  compare_valid_q;
-  phase_t                compare_phase_q;
-  bank_t                 compare_bank_q;
+  logic        [NumNodes-1:0] go_left_d;
+  logic        [NumNodes-1:0] go_left_q;
+  fold_stage_t                compare_stage_q;
 
   always_comb begin
     for (int n = 0; n < NumNodes; n++) begin
-      go_left_d[n] = node_x[n] <= threshold[node_bank][node_phase][n];
+      go_left_d[n] = node_x[n] <= threshold[node_stage.bank][node_stage.phase][n];
     end
   end
 
@@ -80,26 +76,20 @@ module nb_tree_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      compare_valid_q <= 1'b0;
-      compare_phase_q <= '0;
-      compare_bank_q  <= '0;
+      compare_stage_q <= '0;
     end else begin
-      compare_valid_q <= node_valid;
-      compare_phase_q <= node_phase;
-      compare_bank_q  <= node_bank;
+      compare_stage_q <= node_stage;
     end
   end
 
   // leaf select
   // A leaf is reached when every node on its path took the branch named by the leaf index bits,
   // so exactly one leaf is reached and the select is an and-or over the leaves.
-  logic   [NumLeaves-1:0] reached;
-  leaf_t                  leaf_d;
-  leaf_t                  leaf_q;
-  class_t                 class_q;
-  logic                   leaf_valid_q;
-  phase_t                 leaf_phase_q;
-  bank_t                  leaf_bank_q;
+  logic        [NumLeaves-1:0] reached;
+  leaf_t                       leaf_d;
+  leaf_t                       leaf_q;
+  class_t                      class_q;
+  fold_stage_t                 leaf_stage_q;
 
   always_comb begin
     for (int m = 0; m < NumLeaves; m++) begin
@@ -110,7 +100,7 @@ module nb_tree_engine
       for (int level = TreeDepth - 1; level >= 0; level--) begin
         go_right   = 1'((m >> level) & 1);
         reached[m] = reached[m] & (go_left_q[node] ^ go_right);
-        node       = 2 * node + 1 + 32'(go_right);
+        node       = 2 * node + 1 + int'(go_right);
       end
     end
   end
@@ -118,30 +108,26 @@ module nb_tree_engine
   always_comb begin
     leaf_d = '0;
     for (int m = 0; m < NumLeaves; m++) begin
-      leaf_d = leaf_d | (leaf[compare_bank_q][compare_phase_q][m] & {LeafWidth{reached[m]}});
+      leaf_d = leaf_d | (leaf[compare_stage_q.bank][compare_stage_q.phase][m] & {LeafWidth{reached[m]}});
     end
   end
 
   always_ff @(posedge clk_i) begin
     leaf_q  <= leaf_d;
-    class_q <= class_tag[compare_bank_q][compare_phase_q];
+    class_q <= class_tag[compare_stage_q.bank][compare_stage_q.phase];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      leaf_valid_q <= 1'b0;
-      leaf_phase_q <= '0;
-      leaf_bank_q  <= '0;
+      leaf_stage_q <= '0;
     end else begin
-      leaf_valid_q <= compare_valid_q;
-      leaf_phase_q <= compare_phase_q;
-      leaf_bank_q  <= compare_bank_q;
+      leaf_stage_q <= compare_stage_q;
     end
   end
 
-  assign leaf_valid_o = leaf_valid_q;
-  assign leaf_phase_o = leaf_phase_q;
-  assign leaf_bank_o  = leaf_bank_q;
+  assign leaf_valid_o = leaf_stage_q.valid;
+  assign leaf_phase_o = leaf_stage_q.phase;
+  assign leaf_bank_o  = leaf_stage_q.bank;
   assign leaf_o       = leaf_q;
   assign class_o      = class_q;
 
@@ -156,11 +142,11 @@ module nb_tree_engine
 
     `NB_ASSERT(bank_idle_when_written,
                bank_written[b]
-               |=> !(node_valid && node_bank == bank_t'(b))
-               && !(compare_valid_q && compare_bank_q == bank_t'(b)))
+               |=> !(node_stage.valid && node_stage.bank == bank_t'(b))
+               && !(compare_stage_q.valid && compare_stage_q.bank == bank_t'(b)))
   end
 
-  `NB_ASSERT(one_leaf_reached, compare_valid_q |-> $onehot(reached))
+  `NB_ASSERT(one_leaf_reached, compare_stage_q.valid |-> $onehot(reached))
   `NB_ASSERT_KNOWN(leaf_valid_known, leaf_valid_o)
   `NB_ASSERT(leaf_phase_follows, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_more))
   `NB_ASSERT(leaf_bank_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_bank_o))

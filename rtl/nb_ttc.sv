@@ -224,7 +224,7 @@ module nb_ttc
       window_open_d = running_d && (quiet_len_i != '0)
           && (OrbitLenWidth'(next_crossing) >= OrbitLenWidth'(quiet_start_i))
           && (OrbitLenWidth'(next_crossing) < window_end_q);
-      window_left_d = window_open_d ? {window_slots, 2'b00} : '0;
+      window_left_d = window_open_d ? {window_slots, {PhaseWidth{1'b0}}} : '0;
     end
     if (!running_d) begin
       window_open_d = 1'b0;

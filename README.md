@@ -201,10 +201,9 @@ by a test or by reasoning, with its reason.
   between its flops and `apb_prdata_o`/`apb_pslverr_o` (no APB input is on
   that path); scan test mode is not timed by the flow, which times the
   functional mode only; the register map is spread over four files;
-  several widths and reserved ranges are written as numbers; names of the
-  form `shd_`, `pb_`, `fv_` and `evt_` are abbreviations; and the stage
-  register of valid, phase and bank is written out at each stage of
-  `nb_fsel`, `nb_tree_engine` and `nb_tree`.
+  widths and reserved ranges are still written as numbers in `nb_lnk`,
+  `nb_csr`, `nb_spy` and `nb_mon`; and names of the form `shd_`, `pb_`,
+  `fv_`, `evt_` and `rec_` are abbreviations.
 - A `LINK_STATUS` bit that is already set and is set again in the
   completion cycle of its clear stays set without a new `LINK_ERROR`
   cause, because the link unit sees the clear one cycle later. The
