@@ -340,6 +340,11 @@ module nb_tree_fv
     logic   [NumStages:1] stage_valid;
     phase_t [NumStages:1] stage_phase;
     bank_t  [NumStages:1] stage_bank;
+    logic   [NumStages:1] tag_valid;
+
+    for (genvar s = 1; s <= NumStages; s++) begin : g_tag_valid
+      assign tag_valid[s] = u_tree.stage_q[s-1].valid;
+    end
 
     assign stage_valid = {
       `FV_ENGINE.leaf_valid_o,
@@ -366,8 +371,8 @@ module nb_tree_fv
     always_comb begin
       if (rst_n) begin
         helper_stage_valid : assert (stage_valid == found);
+        helper_tag_valid : assert (tag_valid == found);
         for (int s = 1; s <= NumStages; s++) begin
-          helper_tag_valid : assert (u_tree.stage_q[s-1].valid == found[s]);
           if (found[s]) begin
             assert ((stage_phase[s] == phase[s]) && (stage_bank[s] == bank[s]));
             assert ((u_tree.stage_q[s-1].phase == phase[s])
@@ -574,12 +579,24 @@ module nb_tree_fv
   end
 
   // the tag pipelines agree but for the bank
+  logic   [Depth-1:0] tree_tag_valid;
+  logic   [Depth-1:0] copy_tag_valid;
+  phase_t [Depth-1:0] tree_tag_phase;
+  phase_t [Depth-1:0] copy_tag_phase;
+
+  for (genvar k = 0; k < Depth; k++) begin : g_tag_stage
+    assign tree_tag_valid[k] = u_tree.stage_q[k].valid;
+    assign copy_tag_valid[k] = u_copy.stage_q[k].valid;
+    assign tree_tag_phase[k] = u_tree.stage_q[k].phase;
+    assign copy_tag_phase[k] = u_copy.stage_q[k].phase;
+  end
+
   always_comb begin
     helper_started : assert (started_q || !rst_n);
     if (rst_n) begin
+      helper_tag_valid : assert (copy_tag_valid == tree_tag_valid);
+      helper_tag_phase : assert (copy_tag_phase == tree_tag_phase);
       for (int k = 0; k < Depth; k++) begin
-        helper_tag_valid : assert (u_copy.stage_q[k].valid == u_tree.stage_q[k].valid);
-        helper_tag_phase : assert (u_copy.stage_q[k].phase == u_tree.stage_q[k].phase);
         if (u_tree.stage_q[k].valid) begin
           assert (u_copy.stage_q[k].bank == '0);
           assert (u_copy.stage_tag_q[k].epoch == u_tree.stage_tag_q[k].epoch);
