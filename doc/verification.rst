@@ -220,21 +220,29 @@ that is later, and abandons the stop on an ``ARM`` before that cycle. It
 clears ``reading`` in the cycle after the last beat that the bench sees
 transferred, and ``playing`` in the cycle after the read of the last entry
 or after a ``STOP``, and in the second cycle after a write that clears
-``CTRL.ENABLE``. ``SPY_STOPPED`` and ``SPY_DONE`` follow one cycle
-later. The refusal rules use these bits, the range and ``STATUS.running``
-as they stand in the setup cycle of the command, before the read of that
+``CTRL.ENABLE``. ``SPY_STOPPED`` and ``SPY_DONE`` are set in the cycle of
+that status change. The refusal rules use these bits, the range and
+``STATUS.running`` as they stand in the setup cycle of the command, before the read of that
 cycle, and an accepted command acts in its access cycle.
 Every ``SPY_STATUS`` read that completes is compared with the model's
 ``stopped``, ``reading`` and ``playing`` bits in its setup cycle. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
-specification gives no cycle. The spy tests below
-enable only the spy causes and check ``irq_o`` against the model in every
-cycle. ``LINK_ERROR`` is predicted in
-the cycle in which the alignment model sets the status bit, after an
-``INT_CAUSE`` clear of the same cycle. A ``LINK_STATUS`` clear whose access
-cycle is the set cycle of a bit that it writes as 1 predicts it in the
-next cycle as well, whether the bit was set before or not.
+specification gives no cycle.
+
+The testbench sets every ``INT_CAUSE`` bit in the set cycle that the
+interface specification gives for its cause (Interrupts), after the
+accesses that complete in that cycle. An ``INT_CAUSE`` clear whose access
+cycle is the set cycle therefore leaves the cause set, and a clear one
+cycle later removes it. ``LINK_ERROR`` is set in the cycle after the
+alignment model sets a status bit, and a ``LINK_STATUS`` clear whose
+access cycle is the set cycle of a bit that it writes as 1 sets it in the
+next cycle as well, whether the bit was set before or not. The cause
+check at the end of most top-level tests compares an ``INT_CAUSE`` read
+and ``irq_o`` in its completion cycle with the causes and ``INT_ENABLE``
+as the model held them at the end of the cycle before. The spy tests
+below enable only the spy causes and check ``irq_o`` against the model in
+every cycle.
 
 The top-level testbench takes the tree count as its ``NUM_TREES``
 parameter, a multiple of 4. The ensembles in ``dv/tests/cases`` hold 128
@@ -437,14 +445,15 @@ Test                         What it checks                                     
                              cycle before, in and one cycle after the cycle in which
                              it is set
 ``top_twr:commit_edges``     the same in the tower build                                14
-``top:cause_clear_set``      an ``INT_CAUSE`` clear completing one cycle before, in     12
-                             and one cycle after the cycle in which the bench sets
-                             each cause but ``LINK_ERROR``, and reads around that
-                             cycle, with only that cause enabled. The cause reads set
-                             and drives ``irq_o`` from the cycle after its set,
-                             checked in every cycle, and stays set unless the clear
-                             completed after the set
-``top_twr:cause_clear_set``  the same in the tower build                                11
+``top:cause_clear_set``      an ``INT_CAUSE`` clear completing one cycle before, in     16
+                             and one cycle after the set cycle of each cause but
+                             ``LINK_ERROR`` (``SPY_DONE`` after a playback and after
+                             a readout), and reads completing in that cycle and two
+                             cycles later, with only that cause enabled. The cause
+                             reads set and drives ``irq_o`` from the cycle after its
+                             set, checked in every cycle, and stays set unless the
+                             clear completed after the set
+``top_twr:cause_clear_set``  the same in the tower build                                13
 ===========================  =========================================================  =====
 
 Link tests
@@ -552,7 +561,8 @@ Test                             What it checks                                 
                                  cycles before ``r + L`` leaves it at ``r + L``, a second
                                  ``STOP`` in the drain changes nothing, and an empty
                                  capture stops two cycles after its ``STOP``.
-                                 ``SPY_STOPPED`` rises one cycle after ``stopped``.
+                                 ``irq_o`` rises for ``SPY_STOPPED`` one cycle after
+                                 ``stopped``.
                                  ``READ`` is refused when it completes in the cycle
                                  before ``stopped``. ``READ`` and ``PLAY`` completing in
                                  the cycle of ``stopped`` are refused, because their
@@ -604,9 +614,10 @@ Test                             What it checks                                 
 ``top:spy_play_run_start``       ``PLAY`` set up in the cycle t of the run-start resync or   15
                                  just before the run start is refused
 ``top_twr:spy_play_run_start``   the same in the tower build                                 9
-``top:spy_disable_play``         ``playing`` clears two cycles and ``SPY_DONE`` three        18
-                                 cycles after a disable in each slot phase of a playback,
-                                 and once after a disable at its last entry
+``top:spy_disable_play``         ``playing`` clears two cycles and ``irq_o`` rises for       18
+                                 ``SPY_DONE`` three cycles after a disable in each slot
+                                 phase of a playback, and once after a disable at its
+                                 last entry
 ``top_twr:spy_disable_play``     the same in the tower build                                 14
 ===============================  ==========================================================  =====
 

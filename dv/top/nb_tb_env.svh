@@ -48,6 +48,9 @@ class nb_env;
   int                        model_word;
   bit               [   7:0] cause_seen;
   bit               [   7:0] int_enable;
+  // INT_CAUSE and INT_ENABLE as a read completing in this cycle and irq_o see them
+  bit               [   7:0] cause_shown;
+  bit               [   7:0] enable_shown;
 
   // slots and crossings, mirrored from the alignment model
   bit                        run_known;
@@ -144,8 +147,10 @@ class nb_env;
   bit               [   3:0] spy_flags_now;
   bit               [   3:0] spy_flags_prev;
   longint                    spy_capture_change;
-  longint                    spy_cause_at           [      $];
-  int                        spy_cause_bit          [      $];
+  // causes set in a later cycle than their event, and for the spy causes the cycle in which
+  // each first reads set
+  longint                    cause_at               [      $];
+  int                        cause_bit              [      $];
   longint                    spy_stopped_cycles     [      $];
   longint                    spy_done_cycles        [      $];
   bit                        irq_watch;
@@ -239,6 +244,8 @@ class nb_env;
     model_word = 0;
     cause_seen = 0;
     int_enable = 0;
+    cause_shown = 0;
+    enable_shown = 0;
     run_known = 0;
     running = 0;
     restart_slot = -1;
@@ -292,8 +299,8 @@ class nb_env;
     spy_flags_now = 0;
     spy_flags_prev = 0;
     spy_capture_change = -1;
-    spy_cause_at.delete();
-    spy_cause_bit.delete();
+    cause_at.delete();
+    cause_bit.delete();
     spy_last_held = 0;
     mon_window = 0;
     mon_length = 0;
@@ -357,6 +364,8 @@ class nb_env;
 
   function void sample ();
     nb_apb_txn txn;
+    cause_shown  = cause_seen;
+    enable_shown = int_enable;
     // every sample follows a rising edge, so the in-reset checks start at the first edge in reset
     if (in_reset) begin
       check(bus.lnk_tready == '0, "tready high in reset");
@@ -394,11 +403,11 @@ class nb_env;
       cause_seen[IrqLinkError] = 1;
       void'(link_error_at.pop_front());
     end
-    for (int i = spy_cause_at.size() - 1; i >= 0; i--) begin
-      if (spy_cause_at[i] > cycle) continue;
-      cause_seen[spy_cause_bit[i]] = 1;
-      spy_cause_at.delete(i);
-      spy_cause_bit.delete(i);
+    for (int i = cause_at.size() - 1; i >= 0; i--) begin
+      if (cause_at[i] > cycle) continue;
+      cause_seen[cause_bit[i]] = 1;
+      cause_at.delete(i);
+      cause_bit.delete(i);
     end
     while (mon_cause_next < mon_snaps.size() && mon_snaps[mon_cause_next].change <= cycle) begin
       cause_seen[IrqMonSnapshot] = 1;
@@ -878,7 +887,8 @@ class nb_env;
     commit.copying = 0;
     commit.aborts++;
     nbm_commit_abort();
-    cause_seen[IrqCommitAbort] = 1;
+    // the abort reaches INT_CAUSE two cycles after the window's last cycle
+    cause_later(IrqCommitAbort, last + 2);
     $display("cycle %0d: commit aborted by %s", cycle, why);
   endfunction
 
@@ -939,7 +949,8 @@ class nb_env;
       );
     if (cause != 0 && clean_from_slot >= 0 && slot >= clean_from_slot) errored_late++;
     for (int c = 0; c < 6; c++) if (cause[c]) cause_count[c]++;
-    if (cause != 0) cause_seen[IrqEventError] = 1;
+    // EVENT_ERROR is set in the cycle after the read
+    if (cause != 0) cause_later(IrqEventError, cycle + 1);
     if (error != (cause != 0))
       fail($sformatf("model error bit %0d for cause 0x%02h", error, cause));
     item.slot = slot;
@@ -1118,15 +1129,16 @@ class nb_env;
     read_check(RegStatus, expected, 32'hFF1F, "STATUS");
   endtask
 
-  // every cause against the testbench's own record, and the interrupt level with all enabled
+  // Every cause against the testbench's own record, and the interrupt level, both in the read's
+  // completion cycle. A cause set in that cycle shows from the next one.
   task check_causes();
     bit [31:0] value;
     mon_settle();
     read(RegIntCause, value);
-    check(value[7:0] == cause_seen, $sformatf(
-          "INT_CAUSE 0x%02h, expected 0x%02h", value[7:0], cause_seen));
-    check(bus.irq === ((cause_seen & int_enable) != 0), $sformatf(
-          "irq_o %b with causes 0x%02h enabled 0x%02h", bus.irq, cause_seen, int_enable));
+    check(value[7:0] == cause_shown, $sformatf(
+          "INT_CAUSE 0x%02h, expected 0x%02h", value[7:0], cause_shown));
+    check(bus.irq === ((cause_shown & enable_shown) != 0), $sformatf(
+          "irq_o %b with causes 0x%02h enabled 0x%02h", bus.irq, cause_shown, enable_shown));
   endtask
 
   // a refused access, checked against the refusal rules by apb_done
@@ -1218,46 +1230,42 @@ class nb_env;
     spy_settle_until = cycle + 8;
   endfunction
 
-  function void spy_cause_later(int cause, longint at);
-    spy_cause_at.push_back(at);
-    spy_cause_bit.push_back(cause);
-    if (cause == IrqSpyStopped) spy_stopped_cycles.push_back(at);
-    else spy_done_cycles.push_back(at);
+  // A cause set in cycle at is applied after the accesses of that cycle, so a clear completing
+  // in at leaves it set.
+  function void cause_later(int cause, longint at);
+    cause_at.push_back(at);
+    cause_bit.push_back(cause);
+    if (cause == IrqSpyStopped) spy_stopped_cycles.push_back(at + 1);
+    if (cause == IrqSpyDone) spy_done_cycles.push_back(at + 1);
   endfunction
 
-  function bit [7:0] spy_causes_due();
-    bit [7:0] due;
-    due = 0;
-    foreach (spy_cause_at[i]) if (spy_cause_at[i] <= cycle) due[spy_cause_bit[i]] = 1;
-    return due;
-  endfunction
-
-  // spy status changes of this cycle, ahead of the accesses that complete in it
+  // spy status changes of this cycle, ahead of the accesses that complete in it, and the spy
+  // causes set in the same cycle
   function void spy_status_step();
     if (spy_stopping && cycle >= spy_stop_due) begin
       spy_stopping = 0;
       spy_stopped  = 1;
-      spy_cause_later(IrqSpyStopped, cycle + 1);
+      cause_later(IrqSpyStopped, cycle);
     end
     if (spy_reading && spy_read_clear >= 0 && cycle >= spy_read_clear) begin
       spy_reading = 0;
       spy_read_clear = -1;
-      spy_cause_later(IrqSpyDone, cycle + 1);
+      cause_later(IrqSpyDone, cycle);
     end
     if (spy_playing && !play_active && cycle >= play_clear) begin
       spy_playing = 0;
-      spy_cause_later(IrqSpyDone, cycle + 1);
+      cause_later(IrqSpyDone, cycle);
     end
     spy_flags_prev = spy_flags_now;
     spy_flags_now  = {spy_playing, spy_reading, spy_stopped, spy_capturing};
     // with only the spy causes enabled, irq_o follows them in every cycle
-    if (irq_watch && (int_enable & 8'h3F) == 0)
-      check(bus.irq === (((cause_seen | spy_causes_due()) & int_enable) != 0), $sformatf(
+    if (irq_watch && (enable_shown & 8'h3F) == 0)
+      check(bus.irq === ((cause_shown & enable_shown) != 0), $sformatf(
             "irq_o %b, the spy causes 0x%02h with 0x%02h enabled give %b",
             bus.irq,
-            cause_seen | spy_causes_due(),
-            int_enable,
-            ((cause_seen | spy_causes_due()) & int_enable) != 0
+            cause_shown,
+            enable_shown,
+            (cause_shown & enable_shown) != 0
             ));
   endfunction
 

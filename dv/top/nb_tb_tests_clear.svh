@@ -281,7 +281,7 @@ class nb_clear_tests extends nb_tests;
               what, ": LINK_ERROR left after the driver"});
   endtask
 
-  // back-to-back reads that complete in the cycles before and after the set cycle
+  // back-to-back reads that complete in the set cycle and two cycles later
   task cause_probe(int cause, longint set_cycle, string name);
     nb_apb_txn early;
     nb_apb_txn late;
@@ -290,30 +290,30 @@ class nb_clear_tests extends nb_tests;
     cases++;
     rise = set_cycle + 1;
     what = $sformatf("%s set in cycle %0d, read with no clear", name, set_cycle);
-    env.check(env.cycle <= rise - 5, {what, ": planned too late"});
-    wait (env.cycle >= rise - 4);
+    env.check(env.cycle <= set_cycle - 3, {what, ": planned too late"});
+    wait (env.cycle >= set_cycle - 2);
     env.check(!env.apb.busy(), {what, ": bus busy ahead of the reads"});
     early = transfer(0, RegIntCause, 0);
     late  = transfer(0, RegIntCause, 0);
     env.apb.push(early);
     env.apb.push(late);
     wait (late.done);
-    env.check(early.done_cycle == rise - 2 && late.done_cycle == rise, $sformatf(
+    env.check(early.done_cycle == set_cycle && late.done_cycle == set_cycle + 2, $sformatf(
               "%s: reads completed in cycles %0d and %0d, planned %0d and %0d",
               what,
               early.done_cycle,
               late.done_cycle,
-              rise - 2,
-              rise
+              set_cycle,
+              set_cycle + 2
               ));
     env.check(!early.rdata[cause] && late.rdata[cause], $sformatf(
               "%s: INT_CAUSE bit %0d reads %0d in cycle %0d and %0d in cycle %0d",
               what,
               cause,
               early.rdata[cause],
-              rise - 2,
+              set_cycle,
               late.rdata[cause],
-              rise
+              set_cycle + 2
               ));
     wait (env.cycle >= set_cycle + 6);
     irq_check(set_cycle - 3, set_cycle + 5, rise, -1, what);
@@ -331,9 +331,9 @@ class nb_clear_tests extends nb_tests;
   endtask
 
   // An INT_CAUSE clear with its access cycle delta cycles from the cycle in which the model sets
-  // the cause. A cause set in cycle c reads 1 and drives irq_o from c + 1, and a set in the
-  // access cycle of the clear or later stays set. A delta of Probe places no clear and
-  // reads INT_CAUSE in the cycles before and after the set cycle instead.
+  // the cause. A cause set in cycle c reads 1 and drives irq_o from c + 1. A clear in c - 1
+  // finds it clear and a clear in c leaves it set, and a clear in c + 1 removes it, with irq_o
+  // high in c + 1 alone. A delta of Probe places no clear and reads INT_CAUSE instead.
   task cause_clear(int cause, longint set_cycle, int delta, string name);
     nb_apb_txn txn;
     longint    clear_cycle;
@@ -379,11 +379,11 @@ class nb_clear_tests extends nb_tests;
 
   // For every cause but LINK_ERROR, the set cycle from the bench's own model, with an INT_CAUSE
   // clear one cycle before, in and one cycle after it, and reads with no clear. Orbit k starts
-  // with a snapshot, has an errored event and a spy capture and playback, completes the commit
-  // that the window of orbit k - 1 aborted, and aborts the next one. Restarts come last.
+  // with a snapshot, has an errored event and a spy capture, playback and readout, completes the
+  // commit that the window of orbit k - 1 aborted, and aborts the next one. Restarts come last.
   task cause_clear_set();
-    // each of the 28 placements reports at most 4 errors
-    if (env.max_errors < 120) env.max_errors = 120;
+    // each of the 32 placements reports at most 4 errors
+    if (env.max_errors < 130) env.max_errors = 130;
     clear_setup(1, 1);
     for (int k = 1; k <= 5; k++) begin
       if (k <= 4) snapshot_case(k, k - 2);
@@ -393,7 +393,7 @@ class nb_clear_tests extends nb_tests;
       if (k <= 4) abort_case(k, k - 2);
     end
     for (int delta = -1; delta <= Probe; delta++) resync_case(delta);
-    clear_finish(28);
+    clear_finish(32);
   endtask
 
   // the snapshot of the window that ends at the start of orbit k
@@ -416,22 +416,24 @@ class nb_clear_tests extends nb_tests;
     cause_clear(IrqMonSnapshot, set_cycle, delta, "MON_SNAPSHOT");
   endtask
 
-  // a missing record on link 0 errors its event
+  // a missing record on link 0 errors its event, and the cause is set in the cycle after the read
   task event_error_case(int delta);
     longint slot;
     slot = free_slot(now_slot() + 12, 4);
     fault_at(slot, 0, FaultAbsent);
     cause_prepare(IrqEventError);
-    cause_clear(IrqEventError, slot_cycle(slot), delta, "EVENT_ERROR");
+    cause_clear(IrqEventError, slot_cycle(slot) + 1, delta, "EVENT_ERROR");
     env.check(env.errored_slots.exists(slot), $sformatf("slot %0d is not errored", slot));
   endtask
 
   // ARM with no stop on error, STOP in phase 1 after a read so that stopped waits for that
-  // read's decision, then a playback of the first entries
+  // read's decision, then a playback and a readout of the first entries. Each spy cause is set
+  // in the cycle of its SPY_STATUS change.
   task spy_case(int delta);
     longint    slot;
     longint    set_cycle;
     longint    first;
+    longint    release_cycle;
     nb_apb_txn txn;
     slot = free_slot(now_slot() + 6, 30);
     cause_prepare(IrqSpyStopped);
@@ -439,8 +441,8 @@ class nb_clear_tests extends nb_tests;
     env.check(!txn.err, "ARM refused");
     access_exact(1, RegSpyCtrl, SpyStop, slot_cycle(slot + 6) + 1, txn);
     env.check(!txn.err, "STOP refused");
-    set_cycle = env.spy_stop_due + 1;
-    env.check(set_cycle == slot_cycle(slot + 6) + LatencySpec + 1, $sformatf(
+    set_cycle = env.spy_stop_due;
+    env.check(set_cycle == slot_cycle(slot + 6) + LatencySpec, $sformatf(
               "the model stops in cycle %0d, the read of the STOP's slot is in %0d",
               env.spy_stop_due,
               slot_cycle(
@@ -448,7 +450,7 @@ class nb_clear_tests extends nb_tests;
               )
               ));
     cause_clear(IrqSpyStopped, set_cycle, delta, "SPY_STOPPED");
-    env.check(env.spy_stopped_cycles[$] == set_cycle, "the model raised SPY_STOPPED elsewhere");
+    env.check(env.spy_stopped_cycles[$] == set_cycle + 1, "the model raised SPY_STOPPED elsewhere");
 
     // the entries of slots + 1 to + 6 are in the ring
     cause_prepare(IrqSpyDone);
@@ -460,10 +462,35 @@ class nb_clear_tests extends nb_tests;
     first = env.play_first_slot;
     env.check(first == slot + 2, $sformatf(
               "the model replays from slot %0d after a PLAY in slot %0d", first, slot));
-    // playing clears in the cycle after the read of the last entry, and the cause one cycle later
-    set_cycle = slot_cycle(first + SpyEntries - 1) + 2;
+    // playing clears in the cycle after the read of the last entry
+    set_cycle = slot_cycle(first + SpyEntries - 1) + 1;
     cause_clear(IrqSpyDone, set_cycle, delta, "SPY_DONE after a playback");
-    env.check(env.spy_done_cycles[$] == set_cycle, "the model raised SPY_DONE elsewhere");
+    env.check(env.spy_done_cycles[$] == set_cycle + 1,
+              "the model raised SPY_DONE after the playback elsewhere");
+
+    // the same entries read out, the last beat held until a chosen cycle
+    cause_prepare(IrqSpyDone);
+    env.spy_last_held = 1;
+    access_exact(1, RegSpyCtrl, SpyRead, env.cycle + 4, txn);
+    env.check(!txn.err, "READ refused");
+    release_cycle = txn.done_cycle + SpyBeats * SpyEntries + 20;
+    fork
+      readout_release(release_cycle);
+    join_none
+    // reading clears in the cycle after the last beat
+    cause_clear(IrqSpyDone, release_cycle + 1, delta, "SPY_DONE after a readout");
+    env.check(env.spy_done_cycles[$] == release_cycle + 2 && env.spy_beats.size() == 0,
+              "the model raised SPY_DONE after the readout elsewhere");
+  endtask
+
+  // hold the last readout beat with spy_tready_i low, and transfer it in the given cycle
+  task readout_release(longint release_cycle);
+    while (env.spy_beats.size() > 1) env.wait_cycles(1);
+    env.check(env.cycle < release_cycle - 4, "the last readout beat came too late");
+    wait (env.cycle >= release_cycle - 1);
+    env.check(env.bus.spy_tvalid === 1'b1 && env.spy_beats.size() == 1,
+              "the last readout beat is not waiting");
+    env.spy_last_held = 0;
   endtask
 
   // the copy that starts when the window opens with the commit pending
@@ -482,7 +509,8 @@ class nb_clear_tests extends nb_tests;
   endtask
 
   // A commit requested two slots before the window of orbit k closes cannot start, so the window
-  // ends with it pending. The model aborts at the read of the first slot after the window.
+  // ends with it pending. The model aborts at the read of the first slot after the window, and
+  // COMMIT_ABORT is set two cycles after the window's last cycle.
   task abort_case(int k, int delta);
     longint close;
     int     aborts;
@@ -493,7 +521,7 @@ class nb_clear_tests extends nb_tests;
     aborts = env.commit.aborts;
     command_at(RegCtrl, CtrlEnable | CtrlCommit, close - 2, 1);
     env.check(env.commit.pending && !env.commit.copying, "the commit is not pending");
-    cause_clear(IrqCommitAbort, slot_cycle(close), delta, "COMMIT_ABORT");
+    cause_clear(IrqCommitAbort, slot_cycle(close) + 1, delta, "COMMIT_ABORT");
     env.check(env.commit.aborts == aborts + 1 && env.commit.pending,
               "the model did not abort at the window end");
   endtask
