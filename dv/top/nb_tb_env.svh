@@ -147,10 +147,10 @@ class nb_env;
   bit               [   3:0] spy_flags_now;
   bit               [   3:0] spy_flags_prev;
   longint                    spy_capture_change;
-  // causes set in a later cycle than their event, and for the spy causes the cycle in which
-  // each first reads set
+  // causes due after the accesses of a later or the current cycle
   longint                    cause_at               [      $];
   int                        cause_bit              [      $];
+  // cycles in which each spy cause first reads set
   longint                    spy_stopped_cycles     [      $];
   longint                    spy_done_cycles        [      $];
   bit                        irq_watch;
