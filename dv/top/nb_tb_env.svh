@@ -90,7 +90,6 @@ class nb_env;
   // last setup cycle in which STATUS.running reads 1 after an ENABLE clear
   longint                    running_until;
   // COMMIT_DONE of a finished copy, readable from this cycle
-  longint                    done_cause_at;
 
   // upstream
   int                        lead                   [      4];
@@ -264,7 +263,6 @@ class nb_env;
     counter_unknown = 0;
     status_seen.delete();
     running_until = -1;
-    done_cause_at = -1;
     nba_init(TbLinks, TbLinkWidth);
     align_enable = 0;
     resync_now   = 0;
@@ -388,10 +386,6 @@ class nb_env;
     if (cycle == ready_cycle)
       check(bus.lnk_tready == '0, "tready high in the first cycle after reset");
     else if (bus.lnk_tready !== '1) fail($sformatf("tready %b out of reset", bus.lnk_tready));
-    if (done_cause_at >= 0 && cycle >= done_cause_at) begin
-      cause_seen[IrqCommitDone] = 1;
-      done_cause_at = -1;
-    end
     spy_status_step();
     txn = apb.sample(cycle);
     if (apb.current != null && apb.state == nb_apb_driver::Setup) setup_judge(apb.current);
@@ -883,7 +877,7 @@ class nb_env;
     commit.epoch_change = cycle;
     nbm_commit();
     model_valid = 1;
-    done_cause_at = cycle + 1;
+    cause_seen[IrqCommitDone] = 1;
     $display("cycle %0d: commit copy finished, epoch %0d%s", cycle, nbm_epoch(),
              bank_unknown ? $sformatf(", %0d words never written", unwritten) : "");
   endfunction
