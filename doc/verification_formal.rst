@@ -262,7 +262,7 @@ Core checks
 -----------
 
 The core checks are bound into ``nb_core`` and count from the cycle in
-which ``nb_lnk`` reads an event (``evt_read``). The event record leaves
+which ``nb_lnk`` reads an event (``event_read``). The event record leaves
 ``nb_lnk`` one cycle later, and the decision before the output delay
 leaves ``L - 2`` cycles after the read, 20 cycles in the object build and
 13 in the tower build. An event carries the bank, epoch and model valid

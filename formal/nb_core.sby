@@ -33,7 +33,7 @@ reach_obj: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::Buil
 reach_twr: read_slang -D SYNTHESIS -D FV_CORE_REACH -I rtl -G Build=nb_pkg::BuildTower -G NumTrees=4 --top nb_core_fv -f rtl/nb_twr.f nb_cells_fv.sv nb_core_flight.sv nb_core_check.sv nb_core_fv.sv
 hierarchy -top nb_core_fv
 cutpoint -blackbox
-cutpoint w:u_core.evt_payload w:u_core.fv w:u_core.leaf w:u_core.leaf_class w:u_core.score
+cutpoint w:u_core.event_payload w:u_core.feature_vector w:u_core.leaf w:u_core.leaf_class w:u_core.score
 cutpoint w:u_core.u_dec.word w:u_core.u_dec.accept w:u_core.u_dec.due w:u_core.u_dec.cut_score_q
 prep -flatten -top nb_core_fv
 

@@ -5,16 +5,16 @@ module nb_core_check
 ) (
     input logic      clk_i,
     input logic      rst_n,
-    input logic      evt_read,
-    input logic      evt_valid,
-    input tag_t      evt_tag,
+    input logic      event_read,
+    input logic      event_valid,
+    input tag_t      event_tag,
     input crossing_t crossing,
     input bank_t     bank,
     input epoch_t    epoch,
     input logic      model_valid,
     input model_wr_t model_wr,
-    input logic      fv_valid,
-    input tag_t      fv_tag,
+    input logic      features_valid,
+    input tag_t      features_tag,
     input logic      leaf_valid,
     input phase_t    leaf_phase,
     input tag_t      leaf_tag,
@@ -46,7 +46,7 @@ module nb_core_check
   ) u_flight (
       .clk_i,
       .rst_ni       (rst_n),
-      .evt_read_i   (evt_read),
+      .event_read_i   (event_read),
       .crossing_i   (crossing),
       .bank_i       (bank),
       .epoch_i      (epoch),
@@ -76,7 +76,7 @@ module nb_core_check
   always_comb begin
     second_epoch = 1'b0;
     for (int unsigned k = 1; k < Flight; k++) begin
-      if (evt_valid && (evt_tag.epoch == epoch_t'(2)) && read_q[k] && valid_q[k+1]
+      if (event_valid && (event_tag.epoch == epoch_t'(2)) && read_q[k] && valid_q[k+1]
           && (epoch_q[k+1] == epoch_t'(1))) begin
         second_epoch = 1'b1;
       end
@@ -94,15 +94,15 @@ module nb_core_check
       end
 `endif
 `ifdef FV_CORE_EPOCH
-      if (evt_valid) begin
-        tag_epoch_at_read : assert (evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1]);
-        tag_bank_is_epoch_bit : assert (evt_tag.bank == evt_tag.epoch[0]);
+      if (event_valid) begin
+        tag_epoch_at_read : assert (event_tag.epoch == epoch_q[1] && event_tag.bank == bank_q[1]);
+        tag_bank_is_epoch_bit : assert (event_tag.bank == event_tag.epoch[0]);
       end
-      if (evt_valid && !valid_q[1]) begin
-        tag_model_at_read : assert (evt_tag.cause.model);
+      if (event_valid && !valid_q[1]) begin
+        tag_model_at_read : assert (event_tag.cause.model);
       end
-      if (evt_valid && valid_q[1] && !evt_tag.playback) begin
-        tag_no_model_cause : assert (!evt_tag.cause.model);
+      if (event_valid && valid_q[1] && !event_tag.playback) begin
+        tag_no_model_cause : assert (!event_tag.cause.model);
       end
       if (early.valid) begin
         decision_epoch : assert (early.epoch == epoch_q[Flight]);
@@ -116,10 +116,10 @@ module nb_core_check
       end
 
       // every unit selects its bank by the stamp the event took at its read
-      fv_at_stage : assert (fv_valid == read_q[FvStage]);
-      if (fv_valid) begin
+      fv_at_stage : assert (features_valid == read_q[FvStage]);
+      if (features_valid) begin
         fv_stamp :
-        assert ((fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]));
+        assert ((features_tag.bank == bank_q[FvStage+1]) && (features_tag.epoch == epoch_q[FvStage+1]));
       end
       for (int unsigned p = 0; p < SlotCycles; p++) begin
         if (read_q[LeafStage+p]) begin
@@ -153,16 +153,16 @@ bind nb_core nb_core_check #(
 ) u_core_check (
     .clk_i,
     .rst_n(rst_sync_n),
-    .evt_read,
-    .evt_valid,
-    .evt_tag,
+    .event_read,
+    .event_valid,
+    .event_tag,
     .crossing,
     .bank,
     .epoch,
     .model_valid,
     .model_wr,
-    .fv_valid,
-    .fv_tag,
+    .features_valid,
+    .features_tag,
     .leaf_valid,
     .leaf_phase,
     .leaf_tag,

@@ -7,7 +7,7 @@ module nb_core_flight
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    input  logic                     evt_read_i,
+    input  logic                     event_read_i,
     input  crossing_t                crossing_i,
     input  bank_t                    bank_i,
     input  epoch_t                   epoch_i,
@@ -31,7 +31,7 @@ module nb_core_flight
     if (!rst_ni) begin
       read_q <= '0;
     end else begin
-      read_q <= {read_q[Flight-2:0], evt_read_i};
+      read_q <= {read_q[Flight-2:0], event_read_i};
     end
   end
 
@@ -47,7 +47,7 @@ module nb_core_flight
   always_comb begin
     bank_busy_o  = '0;
     model_busy_o = '0;
-    if (evt_read_i) begin
+    if (event_read_i) begin
       bank_busy_o[bank_q[0]]  = 1'b1;
       model_busy_o[bank_q[0]] = valid_q[0];
     end

@@ -12,5 +12,5 @@
     input algo_vec_t                                         default_word_i,
     input logic                                              default_accept_i,
     input logic       [OutDelayWidth-1:0]                    out_delay_i,
-    input logic                                              pb_due_valid_i,
-    input algo_vec_t                                         pb_due_i,
+    input logic                                              playback_due_valid_i,
+    input algo_vec_t                                         playback_due_i,

@@ -28,7 +28,7 @@ module nb_dec_replay_fv
   assign errored = score_tag_i.cause != '0;
 
   always_comb begin
-    assume_due_with_replay : assume (pb_due_valid_i == (score_valid_i && score_tag_i.playback));
+    assume_due_with_replay : assume (playback_due_valid_i == (score_valid_i && score_tag_i.playback));
     if (score_valid_i) begin
       assume_tag_valid : assume (score_tag_i.valid);
       assume_bank_epoch : assume (score_tag_i.bank == score_tag_i.epoch[0]);
@@ -145,7 +145,7 @@ module nb_dec_replay_fv
     arrive.playback       = score_tag_i.playback;
     arrive.known          = cut_written_q[score_tag_i.bank];
     arrive.raw            = raw_expected;
-    arrive.stored_due     = pb_due_i;
+    arrive.stored_due     = playback_due_i;
     arrive.mask           = mask_i;
     arrive.veto           = veto_i;
     arrive.default_word   = default_word_i;

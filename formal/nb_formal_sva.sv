@@ -13,16 +13,16 @@ module nb_core_sva
 ) (
     input logic      clk_i,
     input logic      rst_n,
-    input logic      evt_read,
-    input logic      evt_valid,
-    input tag_t      evt_tag,
+    input logic      event_read,
+    input logic      event_valid,
+    input tag_t      event_tag,
     input crossing_t crossing,
     input bank_t     bank,
     input epoch_t    epoch,
     input logic      model_valid,
     input model_wr_t model_wr,
-    input logic      fv_valid,
-    input tag_t      fv_tag,
+    input logic      features_valid,
+    input tag_t      features_tag,
     input logic      leaf_valid,
     input phase_t    leaf_phase,
     input tag_t      leaf_tag,
@@ -49,7 +49,7 @@ module nb_core_sva
   ) u_flight (
       .clk_i,
       .rst_ni       (rst_n),
-      .evt_read_i   (evt_read),
+      .event_read_i   (event_read),
       .crossing_i   (crossing),
       .bank_i       (bank),
       .epoch_i      (epoch),
@@ -70,18 +70,18 @@ module nb_core_sva
   `NB_ASSERT(DecisionBankIsEpochBit, early.valid |-> bank_q[Flight] == early.epoch[0], clk_i, rst_n)
   `NB_ASSERT(ModelCauseErrored, early.valid && !valid_q[Flight] |-> early.error, clk_i, rst_n)
   `NB_ASSERT(TagEpochAtRead,
-             evt_valid |-> evt_tag.epoch == epoch_q[1] && evt_tag.bank == bank_q[1], clk_i, rst_n)
-  `NB_ASSERT(TagModelAtRead, evt_valid && !valid_q[1] |-> evt_tag.cause.model, clk_i, rst_n)
+             event_valid |-> event_tag.epoch == epoch_q[1] && event_tag.bank == bank_q[1], clk_i, rst_n)
+  `NB_ASSERT(TagModelAtRead, event_valid && !valid_q[1] |-> event_tag.cause.model, clk_i, rst_n)
   `NB_ASSERT(TagNoModelCause,
-             evt_valid && valid_q[1] && !evt_tag.playback |-> !evt_tag.cause.model, clk_i, rst_n)
-  `NB_ASSERT(TagBankIsEpochBit, evt_valid |-> evt_tag.bank == evt_tag.epoch[0], clk_i, rst_n)
+             event_valid && valid_q[1] && !event_tag.playback |-> !event_tag.cause.model, clk_i, rst_n)
+  `NB_ASSERT(TagBankIsEpochBit, event_valid |-> event_tag.bank == event_tag.epoch[0], clk_i, rst_n)
   `NB_ASSERT(NoRowIntoFlightBank, model_wr.valid |-> !bank_busy[model_wr.bank], clk_i, rst_n)
 
   // stamps at the inputs of nb_tree, nb_acc and nb_dec
-  `NB_ASSERT(FvAtStage, fv_valid == read_q[FvStage], clk_i, rst_n)
+  `NB_ASSERT(FvAtStage, features_valid == read_q[FvStage], clk_i, rst_n)
   `NB_ASSERT(
       FvStamp,
-      fv_valid |-> (fv_tag.bank == bank_q[FvStage+1]) && (fv_tag.epoch == epoch_q[FvStage+1]),
+      features_valid |-> (features_tag.bank == bank_q[FvStage+1]) && (features_tag.epoch == epoch_q[FvStage+1]),
       clk_i, rst_n)
   `NB_ASSERT(LeafInFold, leaf_valid == |read_q[LeafStage+SlotCycles-1:LeafStage], clk_i, rst_n)
   `NB_ASSERT(
@@ -149,9 +149,9 @@ module nb_fold_stage_sva
 ) (
     input logic   clk_i,
     input logic   rst_ni,
-    input logic   fv_valid_i,
-    input bank_t  fv_bank_i,
-    input tag_t   fv_tag_i,
+    input logic   features_valid_i,
+    input bank_t  features_bank_i,
+    input tag_t   features_tag_i,
     input logic   stage_valid_i,
     input phase_t stage_phase_i,
     input bank_t  stage_bank_i,
@@ -172,13 +172,13 @@ module nb_fold_stage_sva
     if (!rst_ni) begin
       accept_q <= '0;
     end else begin
-      accept_q <= {accept_q[Window-2:1], fv_valid_i};
+      accept_q <= {accept_q[Window-2:1], features_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bank_q <= {bank_q[Window-2:1], fv_bank_i};
-    tag_q  <= {tag_q[Window-2:1], fv_tag_i};
+    bank_q <= {bank_q[Window-2:1], features_bank_i};
+    tag_q  <= {tag_q[Window-2:1], features_tag_i};
   end
 
   always_comb begin
@@ -354,7 +354,7 @@ module nb_tree_select_sva
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
-    input feature_vec_t                           fv_i,
+    input feature_vec_t                           features_i,
     input model_wr_t                              model_wr_i,
     input logic                                   leaf_valid_o,
     input phase_t                                 leaf_phase_o,
@@ -383,7 +383,7 @@ module nb_tree_select_sva
   logic                       high_written_q[NumBanks][NumTrees];
   tree_record_t               record_q      [NumBanks][NumTrees];
   logic                       record_valid_q[NumBanks][NumTrees];
-  feature_vec_t [History-1:0] fv_q;
+  feature_vec_t [History-1:0] features_q;
   tree_index_t                bus_tree;
   logic                       tree_row;
 
@@ -434,13 +434,13 @@ module nb_tree_select_sva
       record_q[held_bank_q][held_tree_q] <=
           tree_from_rows(low_q[held_bank_q][held_tree_q], high_q[held_bank_q][held_tree_q]);
     end
-    fv_q <= {fv_q[History-2:0], fv_i};
+    features_q <= {features_q[History-2:0], features_i};
   end
 
   // features of the event that a leaf of phase p belongs to
   feature_vec_t features;
 
-  assign features = fv_q[Depth+leaf_phase_o-1];
+  assign features = features_q[Depth+leaf_phase_o-1];
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     int unsigned  tree;
@@ -652,7 +652,7 @@ module nb_dec_replay_sva
     input algo_vec_t                                   veto_i,
     input algo_vec_t                                   default_word_i,
     input logic                                        default_accept_i,
-    input algo_vec_t                                   pb_due_i,
+    input algo_vec_t                                   playback_due_i,
     input decision_t                                   early_o,
     input algo_vec_t                                   due_o,
     input algo_vec_t                                   raw_o,
@@ -678,7 +678,7 @@ module nb_dec_replay_sva
   always_ff @(posedge clk_i) begin
     cut_errored_q    <= score_tag_i.cause != '0;
     cut_playback_q   <= score_tag_i.playback;
-    cut_stored_due_q <= pb_due_i;
+    cut_stored_due_q <= playback_due_i;
   end
 
   // counters, advanced by live unerrored events on their raw result, which shows at raw_o a
@@ -757,16 +757,16 @@ bind nb_core nb_core_sva #(
 ) u_core_sva (
     .clk_i,
     .rst_n(rst_sync_n),
-    .evt_read,
-    .evt_valid,
-    .evt_tag,
+    .event_read,
+    .event_valid,
+    .event_tag,
     .crossing,
     .bank,
     .epoch,
     .model_valid,
     .model_wr,
-    .fv_valid,
-    .fv_tag,
+    .features_valid,
+    .features_tag,
     .leaf_valid,
     .leaf_phase,
     .leaf_tag,
@@ -791,9 +791,9 @@ bind nb_tree nb_fold_stage_sva #(
 ) u_fold_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i    (fv_tag_i.bank),
-    .fv_tag_i,
+    .features_valid_i,
+    .features_bank_i    (features_tag_i.bank),
+    .features_tag_i,
     .stage_valid_i(leaf_valid_o),
     .stage_phase_i(leaf_phase_o),
     .stage_bank_i (leaf_tag_o.bank),
@@ -816,9 +816,9 @@ bind nb_fsel nb_fold_stage_sva #(
 ) u_fanout_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
-    .fv_tag_i     ('0),
+    .features_valid_i,
+    .features_bank_i,
+    .features_tag_i     ('0),
     .stage_valid_i(fanout_stage_q.valid),
     .stage_phase_i(fanout_stage_q.phase),
     .stage_bank_i (fanout_stage_q.bank),
@@ -830,9 +830,9 @@ bind nb_fsel nb_fold_stage_sva #(
 ) u_gather_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
-    .fv_tag_i     ('0),
+    .features_valid_i,
+    .features_bank_i,
+    .features_tag_i     ('0),
     .stage_valid_i(gather_stage_q.valid),
     .stage_phase_i(gather_stage_q.phase),
     .stage_bank_i (gather_stage_q.bank),
@@ -844,9 +844,9 @@ bind nb_fsel nb_fold_stage_sva #(
 ) u_node_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
-    .fv_tag_i     ('0),
+    .features_valid_i,
+    .features_bank_i,
+    .features_tag_i     ('0),
     .stage_valid_i(node_stage_q.valid),
     .stage_phase_i(node_stage_q.phase),
     .stage_bank_i (node_stage_q.bank),
@@ -858,9 +858,9 @@ bind nb_tree_engine nb_fold_stage_sva #(
 ) u_compare_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
-    .fv_tag_i     ('0),
+    .features_valid_i,
+    .features_bank_i,
+    .features_tag_i     ('0),
     .stage_valid_i(compare_stage_q.valid),
     .stage_phase_i(compare_stage_q.phase),
     .stage_bank_i (compare_stage_q.bank),
@@ -872,9 +872,9 @@ bind nb_tree_engine nb_fold_stage_sva #(
 ) u_leaf_sva (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
-    .fv_tag_i     ('0),
+    .features_valid_i,
+    .features_bank_i,
+    .features_tag_i     ('0),
     .stage_valid_i(leaf_valid_o),
     .stage_phase_i(leaf_phase_o),
     .stage_bank_i (leaf_bank_o),
@@ -907,7 +907,7 @@ bind nb_tree nb_tree_select_sva #(
 ) u_select_sva (
     .clk_i,
     .rst_ni,
-    .fv_i,
+    .features_i,
     .model_wr_i,
     .leaf_valid_o,
     .leaf_phase_o,
@@ -959,7 +959,7 @@ bind nb_dec nb_dec_replay_sva u_replay_sva (
     .veto_i,
     .default_word_i,
     .default_accept_i,
-    .pb_due_i,
+    .playback_due_i,
     .early_o,
     .due_o,
     .raw_o,

@@ -6,8 +6,8 @@ module nb_fold_stage_check
 ) (
     input logic   clk_i,
     input logic   rst_ni,
-    input logic   fv_valid_i,
-    input bank_t  fv_bank_i,
+    input logic   features_valid_i,
+    input bank_t  features_bank_i,
     input logic   stage_valid_i,
     input phase_t stage_phase_i,
     input bank_t  stage_bank_i
@@ -22,12 +22,12 @@ module nb_fold_stage_check
     if (!rst_ni) begin
       accept_q <= '0;
     end else begin
-      accept_q <= {accept_q[Window-2:1], fv_valid_i};
+      accept_q <= {accept_q[Window-2:1], features_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bank_q <= {bank_q[Window-2:1], fv_bank_i};
+    bank_q <= {bank_q[Window-2:1], features_bank_i};
   end
 
 `ifdef FV_TREE_FOLD
@@ -51,8 +51,8 @@ bind nb_fsel nb_fold_stage_check #(
 ) u_fanout_check (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
+    .features_valid_i,
+    .features_bank_i,
     .stage_valid_i(fanout_stage_q.valid),
     .stage_phase_i(fanout_stage_q.phase),
     .stage_bank_i (fanout_stage_q.bank)
@@ -63,8 +63,8 @@ bind nb_fsel nb_fold_stage_check #(
 ) u_gather_check (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
+    .features_valid_i,
+    .features_bank_i,
     .stage_valid_i(gather_stage_q.valid),
     .stage_phase_i(gather_stage_q.phase),
     .stage_bank_i (gather_stage_q.bank)
@@ -75,8 +75,8 @@ bind nb_fsel nb_fold_stage_check #(
 ) u_node_check (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
+    .features_valid_i,
+    .features_bank_i,
     .stage_valid_i(node_stage_q.valid),
     .stage_phase_i(node_stage_q.phase),
     .stage_bank_i (node_stage_q.bank)
@@ -87,8 +87,8 @@ bind nb_tree_engine nb_fold_stage_check #(
 ) u_compare_check (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
+    .features_valid_i,
+    .features_bank_i,
     .stage_valid_i(compare_stage_q.valid),
     .stage_phase_i(compare_stage_q.phase),
     .stage_bank_i (compare_stage_q.bank)
@@ -99,8 +99,8 @@ bind nb_tree_engine nb_fold_stage_check #(
 ) u_leaf_check (
     .clk_i,
     .rst_ni,
-    .fv_valid_i,
-    .fv_bank_i,
+    .features_valid_i,
+    .features_bank_i,
     .stage_valid_i(leaf_valid_o),
     .stage_phase_i(leaf_phase_o),
     .stage_bank_i (leaf_bank_o)

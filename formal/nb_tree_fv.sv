@@ -24,17 +24,17 @@ module nb_tree_fv
   // inputs change after a rising edge only, as if driven by flops
   logic rst_n = 1'b0;
   logic started_q = 1'b0;
-  logic fv_valid;
-  feature_vec_t fv;
-  tag_t fv_tag;
+  logic features_valid;
+  feature_vec_t feature_vector;
+  tag_t features_tag;
   model_wr_t model_wr;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
     rst_n     <= started_q ? rst_in : 1'b0;
-    fv_valid  <= fv_valid_in;
-    fv        <= fv_in;
-    fv_tag    <= fv_tag_in;
+    features_valid  <= fv_valid_in;
+    feature_vector        <= fv_in;
+    features_tag    <= fv_tag_in;
     model_wr  <= model_wr_in;
   end
 
@@ -51,9 +51,9 @@ module nb_tree_fv
       .rst_ni       (rst_n),
       .engine_rst_ni({NumEngines{rst_n}}),
       .test_mode_i  (1'b0),
-      .fv_valid_i   (fv_valid),
-      .fv_i         (fv),
-      .fv_tag_i     (fv_tag),
+      .features_valid_i   (features_valid),
+      .features_i         (feature_vector),
+      .features_tag_i     (features_tag),
       .model_wr_i   (model_wr),
       .leaf_valid_o (leaf_valid),
       .leaf_phase_o (leaf_phase),
@@ -69,13 +69,13 @@ module nb_tree_fv
     if (!rst_n) begin
       recent_q <= '0;
     end else begin
-      recent_q <= {recent_q[SlotCycles-3:0], fv_valid};
+      recent_q <= {recent_q[SlotCycles-3:0], features_valid};
     end
   end
 
   always_comb begin
     if (rst_n && (recent_q != '0)) begin
-      assume_one_event_per_slot : assume (!fv_valid);
+      assume_one_event_per_slot : assume (!features_valid);
     end
   end
 
@@ -192,12 +192,12 @@ module nb_tree_fv
     if (!rst_n) begin
       accept_q <= '0;
     end else begin
-      accept_q <= {accept_q[Window-2:1], fv_valid};
+      accept_q <= {accept_q[Window-2:1], features_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_q <= {tag_q[Window-2:1], fv_tag};
+    tag_q <= {tag_q[Window-2:1], features_tag};
   end
 
 `ifdef FV_TREE_WALK
@@ -240,7 +240,7 @@ module nb_tree_fv
   logic [Window-1:1][NumBanks-1:0][NumRows-1:0] ready_q;
 
   always_ff @(posedge clk) begin
-    features_q <= {features_q[Window-2:1], fv};
+    features_q <= {features_q[Window-2:1], feature_vector};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,7 +463,7 @@ module nb_tree_fv
   end
 
   always_comb begin
-    copy_tag      = fv_tag;
+    copy_tag      = features_tag;
     copy_tag.bank = '0;
   end
 
@@ -480,9 +480,9 @@ module nb_tree_fv
       .rst_ni       (rst_n),
       .engine_rst_ni({NumEngines{rst_n}}),
       .test_mode_i  (1'b0),
-      .fv_valid_i   (fv_valid),
-      .fv_i         (fv),
-      .fv_tag_i     (copy_tag),
+      .features_valid_i   (features_valid),
+      .features_i         (feature_vector),
+      .features_tag_i     (copy_tag),
       .model_wr_i   ('0),
       .leaf_valid_o (copy_valid),
       .leaf_phase_o (copy_phase),

@@ -130,10 +130,10 @@ module nb_core
   crossing_t    [       SlotTable-1:0]                     slot_crossing;
 
   // links
-  logic                                                    evt_valid;
-  payload_t                                                evt_payload;
-  tag_t                                                    evt_tag;
-  logic                                                    evt_read;
+  logic                                                    event_valid;
+  payload_t                                                event_payload;
+  tag_t                                                    event_tag;
+  logic                                                    event_read;
   link_status_t [        NumLinks-1:0]                     link_status;
   logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors;
   logic                                                    link_error;
@@ -149,19 +149,19 @@ module nb_core
   logic                                                    commit_done;
   logic                                                    commit_abort;
   logic         [ AbortCountWidth-1:0]                     abort_count;
-  logic                                                    shd_req;
-  logic                                                    shd_write;
-  row_addr_t                                               shd_row;
-  logic         [  WordIndexWidth-1:0]                     shd_word;
-  logic         [    ApbDataWidth-1:0]                     shd_wdata;
-  logic                                                    shd_ack;
-  logic                                                    shd_err;
-  logic         [    ApbDataWidth-1:0]                     shd_rdata;
+  logic                                                    shadow_req;
+  logic                                                    shadow_write_req;
+  row_addr_t                                               shadow_row;
+  logic         [  WordIndexWidth-1:0]                     shadow_word;
+  logic         [    ApbDataWidth-1:0]                     shadow_wdata;
+  logic                                                    shadow_ack;
+  logic                                                    shadow_err;
+  logic         [    ApbDataWidth-1:0]                     shadow_rdata;
 
   // pipeline
-  logic                                                    fv_valid;
-  feature_vec_t                                            fv;
-  tag_t                                                    fv_tag;
+  logic                                                    features_valid;
+  feature_vec_t                                            feature_vector;
+  tag_t                                                    features_tag;
   logic                                                    leaf_valid;
   phase_t                                                  leaf_phase;
   leaf_t        [      NumEngines-1:0]                     leaf;
@@ -189,14 +189,14 @@ module nb_core
   logic                                                    spy_done;
 
   // playback into the link receivers
-  logic                                                    pb_active;
-  logic                                                    pb_valid;
-  payload_t                                                pb_payload;
-  err_cause_t                                              pb_cause;
-  link_mask_t                                              pb_link_err;
-  logic                                                    evt_live;
-  logic                                                    pb_due_valid;
-  algo_vec_t                                               pb_due;
+  logic                                                    replay_active;
+  logic                                                    playback_valid;
+  payload_t                                                playback_payload;
+  err_cause_t                                              playback_cause;
+  link_mask_t                                              playback_link_err;
+  logic                                                    event_live;
+  logic                                                    playback_due_valid;
+  algo_vec_t                                               playback_due;
   logic                                                    playing;
 
   // read cycle of every slot while running
@@ -245,20 +245,20 @@ module nb_core
       .sine_wdata_o       (sine_wdata),
       .sine_read_o        (sine_read),
       .sine_rdata_i       (sine_rdata),
-      .shd_req_o          (shd_req),
-      .shd_write_o        (shd_write),
-      .shd_row_o          (shd_row),
-      .shd_word_o         (shd_word),
-      .shd_wdata_o        (shd_wdata),
-      .shd_ack_i          (shd_ack),
-      .shd_err_i          (shd_err),
-      .shd_rdata_i        (shd_rdata),
+      .shadow_req_o       (shadow_req),
+      .shadow_write_o     (shadow_write_req),
+      .shadow_row_o       (shadow_row),
+      .shadow_word_o      (shadow_word),
+      .shadow_wdata_o     (shadow_wdata),
+      .shadow_ack_i       (shadow_ack),
+      .shadow_err_i       (shadow_err),
+      .shadow_rdata_i     (shadow_rdata),
       .running_i          (running),
       .crossing_i         (crossing),
       .orbit_i            (orbit),
       .restart_i          (restart),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_live),
+      .event_read_i       (event_live),
       .event_error_i      (event_error),
       .link_status_i      (link_status),
       .link_errors_i      (link_errors),
@@ -313,40 +313,40 @@ module nb_core
       .LinkWidth(LinkWidth)
   ) u_lnk (
       .clk_i,
-      .rst_ni         (unit_rst_n.lnk),
-      .tdata_i        (lnk_tdata_i),
-      .tuser_i        (lnk_tuser_i),
-      .tlast_i        (lnk_tlast_i),
-      .tvalid_i       (lnk_tvalid_i),
-      .tready_o       (lnk_tready_o),
-      .enable_i       (enable),
-      .link_en_i      (link_en),
-      .bank_i         (bank),
-      .epoch_i        (epoch),
-      .model_valid_i  (model_valid),
-      .running_i      (running),
-      .phase_i        (phase),
-      .phase_valid_i  (phase_valid),
-      .resync_pulse_i (resync_pulse),
-      .slot_valid_i   (slot_valid),
-      .slot_crossing_i(slot_crossing),
-      .orbit_lsb_i    (orbit[OrbitLsbWidth-1:0]),
-      .window_open_i  (window_open),
-      .pb_active_i    (pb_active),
-      .pb_valid_i     (pb_valid),
-      .pb_payload_i   (pb_payload),
-      .pb_cause_i     (pb_cause),
-      .pb_link_err_i  (pb_link_err),
-      .evt_valid_o    (evt_valid),
-      .evt_payload_o  (evt_payload),
-      .evt_tag_o      (evt_tag),
-      .evt_read_o     (evt_read),
-      .evt_live_o     (evt_live),
-      .status_o       (link_status),
-      .status_clear_i (status_clear),
-      .err_count_o    (link_errors),
-      .link_error_o   (link_error),
-      .event_error_o  (event_error)
+      .rst_ni             (unit_rst_n.lnk),
+      .tdata_i            (lnk_tdata_i),
+      .tuser_i            (lnk_tuser_i),
+      .tlast_i            (lnk_tlast_i),
+      .tvalid_i           (lnk_tvalid_i),
+      .tready_o           (lnk_tready_o),
+      .enable_i           (enable),
+      .link_en_i          (link_en),
+      .bank_i             (bank),
+      .epoch_i            (epoch),
+      .model_valid_i      (model_valid),
+      .running_i          (running),
+      .phase_i            (phase),
+      .phase_valid_i      (phase_valid),
+      .resync_pulse_i     (resync_pulse),
+      .slot_valid_i       (slot_valid),
+      .slot_crossing_i    (slot_crossing),
+      .orbit_lsb_i        (orbit[OrbitLsbWidth-1:0]),
+      .window_open_i      (window_open),
+      .replay_active_i    (replay_active),
+      .playback_valid_i   (playback_valid),
+      .playback_payload_i (playback_payload),
+      .playback_cause_i   (playback_cause),
+      .playback_link_err_i(playback_link_err),
+      .event_valid_o      (event_valid),
+      .event_payload_o    (event_payload),
+      .event_tag_o        (event_tag),
+      .event_read_o       (event_read),
+      .event_live_o       (event_live),
+      .status_o           (link_status),
+      .status_clear_i     (status_clear),
+      .err_count_o        (link_errors),
+      .link_error_o       (link_error),
+      .event_error_o      (event_error)
   );
 
   // model store
@@ -356,14 +356,14 @@ module nb_core
   ) u_mdl (
       .clk_i,
       .rst_ni             (unit_rst_n.mdl),
-      .shd_req_i          (shd_req),
-      .shd_write_i        (shd_write),
-      .shd_row_i          (shd_row),
-      .shd_word_i         (shd_word),
-      .shd_wdata_i        (shd_wdata),
-      .shd_ack_o          (shd_ack),
-      .shd_err_o          (shd_err),
-      .shd_rdata_o        (shd_rdata),
+      .shadow_req_i       (shadow_req),
+      .shadow_write_i     (shadow_write_req),
+      .shadow_row_i       (shadow_row),
+      .shadow_word_i      (shadow_word),
+      .shadow_wdata_i     (shadow_wdata),
+      .shadow_ack_o       (shadow_ack),
+      .shadow_err_o       (shadow_err),
+      .shadow_rdata_o     (shadow_rdata),
       .commit_req_i       (commit_req),
       .enable_i           (enable),
       .window_open_i      (window_open),
@@ -387,21 +387,21 @@ module nb_core
       .Build(Build)
   ) u_feat (
       .clk_i,
-      .rst_ni        (unit_rst_n.feat),
-      .evt_valid_i   (evt_valid),
-      .evt_payload_i (evt_payload),
-      .evt_tag_i     (evt_tag),
-      .ht_threshold_i(ht_threshold),
-      .dr2_shift_i   (dr2_shift),
-      .sine_we_i     (sine_we),
-      .sine_addr_i   (sine_addr),
-      .sine_wdata_i  (sine_wdata),
-      .sine_read_i   (sine_read),
-      .sine_raddr_i  (apb_paddr_i[ApbByteWidth+:SineIndexWidth]),
-      .sine_rdata_o  (sine_rdata),
-      .fv_valid_o    (fv_valid),
-      .fv_o          (fv),
-      .fv_tag_o      (fv_tag)
+      .rst_ni          (unit_rst_n.feat),
+      .event_valid_i   (event_valid),
+      .event_payload_i (event_payload),
+      .event_tag_i     (event_tag),
+      .ht_threshold_i  (ht_threshold),
+      .dr2_shift_i     (dr2_shift),
+      .sine_we_i       (sine_we),
+      .sine_addr_i     (sine_addr),
+      .sine_wdata_i    (sine_wdata),
+      .sine_read_i     (sine_read),
+      .sine_raddr_i    (apb_paddr_i[ApbByteWidth+:SineIndexWidth]),
+      .sine_rdata_o    (sine_rdata),
+      .features_valid_o(features_valid),
+      .features_o      (feature_vector),
+      .features_tag_o  (features_tag)
   );
 
   // trees
@@ -409,18 +409,18 @@ module nb_core
       .NumTrees(NumTrees)
   ) u_tree (
       .clk_i,
-      .rst_ni       (unit_rst_n.tree),
-      .engine_rst_ni(engine_rst_n),
+      .rst_ni          (unit_rst_n.tree),
+      .engine_rst_ni   (engine_rst_n),
       .test_mode_i,
-      .fv_valid_i   (fv_valid),
-      .fv_i         (fv),
-      .fv_tag_i     (fv_tag),
-      .model_wr_i   (model_wr),
-      .leaf_valid_o (leaf_valid),
-      .leaf_phase_o (leaf_phase),
-      .leaf_o       (leaf),
-      .leaf_class_o (leaf_class),
-      .leaf_tag_o   (leaf_tag)
+      .features_valid_i(features_valid),
+      .features_i      (feature_vector),
+      .features_tag_i  (features_tag),
+      .model_wr_i      (model_wr),
+      .leaf_valid_o    (leaf_valid),
+      .leaf_phase_o    (leaf_phase),
+      .leaf_o          (leaf),
+      .leaf_class_o    (leaf_class),
+      .leaf_tag_o      (leaf_tag)
   );
 
   // scores
@@ -444,25 +444,25 @@ module nb_core
   // decision
   nb_dec u_dec (
       .clk_i,
-      .rst_ni          (unit_rst_n.dec),
-      .score_valid_i   (score_valid),
-      .score_i         (score),
-      .score_tag_i     (score_tag),
-      .model_wr_i      (model_wr),
-      .prescale_i      (prescale),
-      .prescale_clear_i(prescale_clear),
-      .counter_clear_i (counter_clear),
-      .mask_i          (mask),
-      .veto_i          (veto),
-      .default_word_i  (default_word),
-      .default_accept_i(default_accept),
-      .out_delay_i     (out_delay),
-      .pb_due_valid_i  (pb_due_valid),
-      .pb_due_i        (pb_due),
-      .early_o         (early),
-      .due_o           (due),
-      .raw_o           (raw),
-      .pass_o          (pass),
+      .rst_ni              (unit_rst_n.dec),
+      .score_valid_i       (score_valid),
+      .score_i             (score),
+      .score_tag_i         (score_tag),
+      .model_wr_i          (model_wr),
+      .prescale_i          (prescale),
+      .prescale_clear_i    (prescale_clear),
+      .counter_clear_i     (counter_clear),
+      .mask_i              (mask),
+      .veto_i              (veto),
+      .default_word_i      (default_word),
+      .default_accept_i    (default_accept),
+      .out_delay_i         (out_delay),
+      .playback_due_valid_i(playback_due_valid),
+      .playback_due_i      (playback_due),
+      .early_o             (early),
+      .due_o               (due),
+      .raw_o               (raw),
+      .pass_o              (pass),
       .dec_o
   );
 
@@ -501,33 +501,33 @@ module nb_core
       .PlaybackDueDelay(InFlightCycles - LatDec)
   ) u_spy (
       .clk_i,
-      .rst_ni        (unit_rst_n.spy),
-      .running_i     (spy_running),
-      .slot_start_i  (slot_start),
-      .window_open_i (window_open),
-      .commit_done_i (commit_done),
-      .evt_read_i    (evt_read),
-      .evt_valid_i   (evt_valid),
-      .evt_payload_i (evt_payload),
-      .evt_tag_i     (evt_tag),
-      .dec_i         (early),
-      .due_i         (due),
-      .pb_active_o   (pb_active),
-      .pb_valid_o    (pb_valid),
-      .pb_payload_o  (pb_payload),
-      .pb_cause_o    (pb_cause),
-      .pb_link_err_o (pb_link_err),
-      .pb_due_valid_o(pb_due_valid),
-      .pb_due_o      (pb_due),
-      .playing_o     (playing),
-      .reg_req_i     (spy_req),
-      .reg_write_i   (apb_pwrite_i),
-      .reg_addr_i    (apb_paddr_i),
-      .reg_wdata_i   (apb_pwdata_i),
-      .reg_rdata_o   (spy_rdata),
-      .reg_err_o     (spy_err),
-      .stopped_o     (spy_stopped),
-      .done_o        (spy_done),
+      .rst_ni              (unit_rst_n.spy),
+      .running_i           (spy_running),
+      .slot_start_i        (slot_start),
+      .window_open_i       (window_open),
+      .commit_done_i       (commit_done),
+      .event_read_i        (event_read),
+      .event_valid_i       (event_valid),
+      .event_payload_i     (event_payload),
+      .event_tag_i         (event_tag),
+      .dec_i               (early),
+      .due_i               (due),
+      .replay_active_o     (replay_active),
+      .playback_valid_o    (playback_valid),
+      .playback_payload_o  (playback_payload),
+      .playback_cause_o    (playback_cause),
+      .playback_link_err_o (playback_link_err),
+      .playback_due_valid_o(playback_due_valid),
+      .playback_due_o      (playback_due),
+      .playing_o           (playing),
+      .reg_req_i           (spy_req),
+      .reg_write_i         (apb_pwrite_i),
+      .reg_addr_i          (apb_paddr_i),
+      .reg_wdata_i         (apb_pwdata_i),
+      .reg_rdata_o         (spy_rdata),
+      .reg_err_o           (spy_err),
+      .stopped_o           (spy_stopped),
+      .done_o              (spy_done),
       .spy_tdata_o,
       .spy_tlast_o,
       .spy_tvalid_o,
@@ -564,21 +564,21 @@ module nb_core
     if (!rst_sync_n) begin
       flight_valid_q <= '0;
     end else begin
-      flight_valid_q <= {flight_valid_q[Flight-2:0], evt_valid};
+      flight_valid_q <= {flight_valid_q[Flight-2:0], event_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    flight_crossing_q <= {flight_crossing_q[Flight-2:0], evt_tag.crossing};
-    flight_epoch_q <= {flight_epoch_q[Flight-2:0], evt_tag.epoch};
-    flight_bank_q <= {flight_bank_q[Flight-2:0], evt_tag.bank};
+    flight_crossing_q <= {flight_crossing_q[Flight-2:0], event_tag.crossing};
+    flight_epoch_q <= {flight_epoch_q[Flight-2:0], event_tag.epoch};
+    flight_bank_q <= {flight_bank_q[Flight-2:0], event_tag.bank};
   end
 
   // banks carried by the events between the read and the early decision
   always_comb begin
     bank_in_flight = '0;
-    if (evt_valid) begin
-      bank_in_flight[evt_tag.bank] = 1'b1;
+    if (event_valid) begin
+      bank_in_flight[event_tag.bank] = 1'b1;
     end
     for (int unsigned k = 0; k < Flight; k++) begin
       if (flight_valid_q[k]) begin

@@ -15,7 +15,7 @@ module nb_csr
     input  logic                                                    apb_pwrite_i,
     input  logic         [    ApbAddrWidth-1:0]                     apb_paddr_i,
     input  logic         [    ApbDataWidth-1:0]                     apb_pwdata_i,
-    input  logic         [  ApbDataWidth/8-1:0]                     apb_pstrb_i,
+    input  logic         [  ApbStrobeWidth-1:0]                     apb_pstrb_i,
     // protection is ignored by this slave
     // verilator lint_off UNUSEDSIGNAL
     input  logic         [    ApbProtWidth-1:0]                     apb_pprot_i,
@@ -50,21 +50,21 @@ module nb_csr
     output logic                                                    sine_read_o,
     input  logic         [       SineWidth-1:0]                     sine_rdata_i,
     // shadow model
-    output logic                                                    shd_req_o,
-    output logic                                                    shd_write_o,
-    output row_addr_t                                               shd_row_o,
-    output logic         [  WordIndexWidth-1:0]                     shd_word_o,
-    output logic         [    ApbDataWidth-1:0]                     shd_wdata_o,
-    input  logic                                                    shd_ack_i,
-    input  logic                                                    shd_err_i,
-    input  logic         [    ApbDataWidth-1:0]                     shd_rdata_i,
+    output logic                                                    shadow_req_o,
+    output logic                                                    shadow_write_o,
+    output row_addr_t                                               shadow_row_o,
+    output logic         [  WordIndexWidth-1:0]                     shadow_word_o,
+    output logic         [    ApbDataWidth-1:0]                     shadow_wdata_o,
+    input  logic                                                    shadow_ack_i,
+    input  logic                                                    shadow_err_i,
+    input  logic         [    ApbDataWidth-1:0]                     shadow_rdata_i,
     // status
     input  logic                                                    running_i,
     input  crossing_t                                               crossing_i,
     input  logic         [ OrbitCountWidth-1:0]                     orbit_i,
     input  logic                                                    restart_i,
     input  logic                                                    restart_scheduled_i,
-    input  logic                                                    evt_read_i,
+    input  logic                                                    event_read_i,
     input  logic                                                    event_error_i,
     input  link_status_t [        NumLinks-1:0]                     link_status_i,
     input  logic         [        NumLinks-1:0][LinkCountWidth-1:0] link_errors_i,
@@ -91,47 +91,47 @@ module nb_csr
 );
 
   localparam int unsigned WordWidth = ApbDataWidth;
-  localparam int unsigned CountWidth = 32;
+  localparam int unsigned CountWidth = EventCountWidth;
   localparam int unsigned AlgoIndexWidth = $clog2(NumAlgos);
   localparam int unsigned LinkIndexWidth = $clog2(MaxLinks);
   localparam int unsigned NumClassesBuild = (Build == BuildObject) ? NumClasses : 1;
   localparam bit HasObjectFeatures = (Build == BuildObject);
-  localparam logic [15:0] IdMagic = 16'h4E42;
-  localparam logic [7:0] IdVersion = 8'd1;
+  localparam logic [IdMagicWidth-1:0] IdMagic = IdMagicWidth'('h4E42);
+  localparam logic [IdVersionWidth-1:0] IdVersion = IdVersionWidth'(1);
 
   // byte addresses
-  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
-  localparam logic [ApbAddrWidth-1:0] AddrConfig = 12'h004;
-  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h008;
-  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h00C;
-  localparam logic [ApbAddrWidth-1:0] AddrOrbitLen = 12'h010;
-  localparam logic [ApbAddrWidth-1:0] AddrResyncDelay = 12'h014;
-  localparam logic [ApbAddrWidth-1:0] AddrOutDelay = 12'h018;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkEn = 12'h01C;
-  localparam logic [ApbAddrWidth-1:0] AddrQuietStart = 12'h020;
-  localparam logic [ApbAddrWidth-1:0] AddrQuietLen = 12'h024;
-  localparam logic [ApbAddrWidth-1:0] AddrHtThreshold = 12'h028;
-  localparam logic [ApbAddrWidth-1:0] AddrDefaultWord = 12'h02C;
-  localparam logic [ApbAddrWidth-1:0] AddrDefaultAccept = 12'h030;
-  localparam logic [ApbAddrWidth-1:0] AddrMask = 12'h034;
-  localparam logic [ApbAddrWidth-1:0] AddrVeto = 12'h038;
-  localparam logic [ApbAddrWidth-1:0] AddrDr2Shift = 12'h03C;
-  localparam logic [ApbAddrWidth-1:0] AddrIntCause = 12'h040;
-  localparam logic [ApbAddrWidth-1:0] AddrIntEnable = 12'h044;
-  localparam logic [ApbAddrWidth-1:0] AddrEpoch = 12'h048;
-  localparam logic [ApbAddrWidth-1:0] AddrAbortCount = 12'h04C;
-  localparam logic [ApbAddrWidth-1:0] AddrEventCount = 12'h050;
-  localparam logic [ApbAddrWidth-1:0] AddrErrorCount = 12'h054;
-  localparam logic [ApbAddrWidth-1:0] AddrOrbitCount = 12'h058;
-  localparam logic [ApbAddrWidth-1:0] AddrCrossing = 12'h05C;
-  localparam logic [ApbAddrWidth-1:0] AddrModelAddr = 12'h060;
-  localparam logic [ApbAddrWidth-1:0] AddrModelData = 12'h064;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkStatus = 12'h080;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkErrors = 12'h090;
-  localparam logic [ApbAddrWidth-1:0] AddrPrescale = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrSine = 12'h400;
-  localparam logic [ApbAddrWidth-1:0] AddrMon = 12'h800;
-  localparam logic [ApbAddrWidth-1:0] AddrSpy = 12'hA00;
+  localparam logic [ApbAddrWidth-1:0] AddrId = ApbAddrWidth'('h000);
+  localparam logic [ApbAddrWidth-1:0] AddrConfig = ApbAddrWidth'('h004);
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = ApbAddrWidth'('h008);
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = ApbAddrWidth'('h00C);
+  localparam logic [ApbAddrWidth-1:0] AddrOrbitLen = ApbAddrWidth'('h010);
+  localparam logic [ApbAddrWidth-1:0] AddrResyncDelay = ApbAddrWidth'('h014);
+  localparam logic [ApbAddrWidth-1:0] AddrOutDelay = ApbAddrWidth'('h018);
+  localparam logic [ApbAddrWidth-1:0] AddrLinkEn = ApbAddrWidth'('h01C);
+  localparam logic [ApbAddrWidth-1:0] AddrQuietStart = ApbAddrWidth'('h020);
+  localparam logic [ApbAddrWidth-1:0] AddrQuietLen = ApbAddrWidth'('h024);
+  localparam logic [ApbAddrWidth-1:0] AddrHtThreshold = ApbAddrWidth'('h028);
+  localparam logic [ApbAddrWidth-1:0] AddrDefaultWord = ApbAddrWidth'('h02C);
+  localparam logic [ApbAddrWidth-1:0] AddrDefaultAccept = ApbAddrWidth'('h030);
+  localparam logic [ApbAddrWidth-1:0] AddrMask = ApbAddrWidth'('h034);
+  localparam logic [ApbAddrWidth-1:0] AddrVeto = ApbAddrWidth'('h038);
+  localparam logic [ApbAddrWidth-1:0] AddrDr2Shift = ApbAddrWidth'('h03C);
+  localparam logic [ApbAddrWidth-1:0] AddrIntCause = ApbAddrWidth'('h040);
+  localparam logic [ApbAddrWidth-1:0] AddrIntEnable = ApbAddrWidth'('h044);
+  localparam logic [ApbAddrWidth-1:0] AddrEpoch = ApbAddrWidth'('h048);
+  localparam logic [ApbAddrWidth-1:0] AddrAbortCount = ApbAddrWidth'('h04C);
+  localparam logic [ApbAddrWidth-1:0] AddrEventCount = ApbAddrWidth'('h050);
+  localparam logic [ApbAddrWidth-1:0] AddrErrorCount = ApbAddrWidth'('h054);
+  localparam logic [ApbAddrWidth-1:0] AddrOrbitCount = ApbAddrWidth'('h058);
+  localparam logic [ApbAddrWidth-1:0] AddrCrossing = ApbAddrWidth'('h05C);
+  localparam logic [ApbAddrWidth-1:0] AddrModelAddr = ApbAddrWidth'('h060);
+  localparam logic [ApbAddrWidth-1:0] AddrModelData = ApbAddrWidth'('h064);
+  localparam logic [ApbAddrWidth-1:0] AddrLinkStatus = ApbAddrWidth'('h080);
+  localparam logic [ApbAddrWidth-1:0] AddrLinkErrors = ApbAddrWidth'('h090);
+  localparam logic [ApbAddrWidth-1:0] AddrPrescale = ApbAddrWidth'('h100);
+  localparam logic [ApbAddrWidth-1:0] AddrSine = ApbAddrWidth'('h400);
+  localparam logic [ApbAddrWidth-1:0] AddrMon = ApbAddrWidth'('h800);
+  localparam logic [ApbAddrWidth-1:0] AddrSpy = ApbAddrWidth'('hA00);
   localparam int unsigned UnitShift = 9;
 
   typedef enum logic [5:0] {
@@ -192,8 +192,8 @@ module nb_csr
   algo_vec_t mask_q;
   algo_vec_t veto_q;
   logic [NumAlgos-1:0][PrescaleWidth-1:0] prescale_q;
-  logic [NumIrqCauses-1:0] int_cause_q, int_cause_d;
-  logic [NumIrqCauses-1:0] int_enable_q, int_enable_d;
+  logic [NumIrqCauses-1:0] interrupt_cause_q, interrupt_cause_d;
+  logic [NumIrqCauses-1:0] interrupt_enable_q, interrupt_enable_d;
   logic irq_q;
   logic [CountWidth-1:0] event_count_q;
   logic [CountWidth-1:0] error_count_q;
@@ -244,8 +244,8 @@ module nb_csr
   logic [WordWidth-1:0] model_rdata;
   model_addr_reg_t model_addr_read;
 
-  assign algo_index = apb_paddr_i[2+:AlgoIndexWidth];
-  assign link_index = apb_paddr_i[2+:LinkIndexWidth];
+  assign algo_index = apb_paddr_i[ApbByteWidth+:AlgoIndexWidth];
+  assign link_index = apb_paddr_i[ApbByteWidth+:LinkIndexWidth];
   assign wdata_len  = apb_pwdata_i[OrbitLenWidth-1:0];
 
   // written register layouts, whose reserved fields are ignored
@@ -287,7 +287,7 @@ module nb_csr
       AddrModelAddr: reg_sel = RegModelAddr;
       AddrModelData: reg_sel = RegModelData;
       default: begin
-        if (apb_paddr_i[1:0] == 2'b00) begin
+        if (apb_paddr_i[ApbByteWidth-1:0] == '0) begin
           if ((apb_paddr_i >> 4) == (AddrLinkStatus >> 4) && (int'(link_index) < NumLinks)) begin
             reg_sel = RegLinkStatus;
           end else if ((apb_paddr_i >> 4) == (AddrLinkErrors >> 4) && (int'(link_index) < NumLinks)) begin
@@ -389,14 +389,14 @@ module nb_csr
       .error_o      (model_error),
       .rdata_o      (model_rdata),
       .addr_read_o  (model_addr_read),
-      .shd_req_o,
-      .shd_write_o,
-      .shd_row_o,
-      .shd_word_o,
-      .shd_wdata_o,
-      .shd_ack_i,
-      .shd_err_i,
-      .shd_rdata_i
+      .shadow_req_o,
+      .shadow_write_o,
+      .shadow_row_o,
+      .shadow_word_o,
+      .shadow_wdata_o,
+      .shadow_ack_i,
+      .shadow_err_i,
+      .shadow_rdata_i
   );
 
   // read layouts
@@ -413,9 +413,9 @@ module nb_csr
     id_read.tower = Build == BuildTower;
 
     config_read = '0;
-    config_read.trees = 9'(NumTrees);
-    config_read.links = 3'(NumLinks);
-    config_read.classes = 3'(NumClassesBuild);
+    config_read.trees = ConfigTreesWidth'(NumTrees);
+    config_read.links = ConfigLinksWidth'(NumLinks);
+    config_read.classes = ConfigClassesWidth'(NumClassesBuild);
 
     ctrl_read = '0;
     ctrl_read.enable = enable_q;
@@ -455,8 +455,8 @@ module nb_csr
       RegMask: rdata = mask_q;
       RegVeto: rdata = veto_q;
       RegDr2Shift: rdata[Dr2ShiftWidth-1:0] = dr2_shift_o;
-      RegIntCause: rdata[NumIrqCauses-1:0] = int_cause_d;
-      RegIntEnable: rdata[NumIrqCauses-1:0] = int_enable_q;
+      RegIntCause: rdata[NumIrqCauses-1:0] = interrupt_cause_d;
+      RegIntEnable: rdata[NumIrqCauses-1:0] = interrupt_enable_q;
       RegEpoch: rdata[EpochWidth-1:0] = epoch_i;
       RegAbortCount: rdata[AbortCountWidth-1:0] = abort_count_i;
       RegEventCount: rdata = event_count_d;
@@ -536,43 +536,43 @@ module nb_csr
     cause_set[IrqSpyStopped] = spy_stopped_i;
     cause_set[IrqSpyDone] = spy_done_i;
     cause_clear = (wr && (reg_sel == RegIntCause)) ? apb_pwdata_i[NumIrqCauses-1:0] : '0;
-    int_cause_d = (int_cause_q & ~cause_clear) | cause_set;
-    int_enable_d = (wr && (reg_sel == RegIntEnable)) ? apb_pwdata_i[NumIrqCauses-1:0]
-        : int_enable_q;
+    interrupt_cause_d = (interrupt_cause_q & ~cause_clear) | cause_set;
+    interrupt_enable_d = (wr && (reg_sel == RegIntEnable)) ? apb_pwdata_i[NumIrqCauses-1:0]
+        : interrupt_enable_q;
   end
 
-  assign event_count_d = event_count_q + CountWidth'(evt_read_i);
+  assign event_count_d = event_count_q + CountWidth'(event_read_i);
   assign error_count_d = error_count_q + CountWidth'(event_error_i);
 
   // control and timing registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q         <= 1'b0;
-      enable_q         <= 1'b0;
-      orbit_len_q      <= OrbitLenWidth'(OrbitLenDefault);
-      resync_delay_q   <= ResyncDelayWidth'(ResyncDelayDefault);
-      out_delay_q      <= '0;
-      link_en_q        <= '1;
-      quiet_start_q    <= '0;
-      quiet_len_q      <= '0;
-      default_word_q   <= '0;
-      default_accept_q <= 1'b0;
-      mask_q           <= '0;
-      veto_q           <= '0;
-      int_cause_q      <= '0;
-      int_enable_q     <= '0;
-      irq_q            <= 1'b0;
-      event_count_q    <= '0;
-      error_count_q    <= '0;
-      counter_clear_q  <= 1'b0;
+      active_q           <= 1'b0;
+      enable_q           <= 1'b0;
+      orbit_len_q        <= OrbitLenWidth'(OrbitLenDefault);
+      resync_delay_q     <= ResyncDelayWidth'(ResyncDelayDefault);
+      out_delay_q        <= '0;
+      link_en_q          <= '1;
+      quiet_start_q      <= '0;
+      quiet_len_q        <= '0;
+      default_word_q     <= '0;
+      default_accept_q   <= 1'b0;
+      mask_q             <= '0;
+      veto_q             <= '0;
+      interrupt_cause_q  <= '0;
+      interrupt_enable_q <= '0;
+      irq_q              <= 1'b0;
+      event_count_q      <= '0;
+      error_count_q      <= '0;
+      counter_clear_q    <= 1'b0;
     end else begin
-      active_q        <= 1'b1;
-      int_cause_q     <= int_cause_d;
-      int_enable_q    <= int_enable_d;
-      irq_q           <= |(int_cause_d & int_enable_d);
-      event_count_q   <= event_count_d;
-      error_count_q   <= error_count_d;
-      counter_clear_q <= wr && (reg_sel == RegCtrl) && ctrl_wdata.enable && !enable_q;
+      active_q           <= 1'b1;
+      interrupt_cause_q  <= interrupt_cause_d;
+      interrupt_enable_q <= interrupt_enable_d;
+      irq_q              <= |(interrupt_cause_d & interrupt_enable_d);
+      event_count_q      <= event_count_d;
+      error_count_q      <= error_count_d;
+      counter_clear_q    <= wr && (reg_sel == RegCtrl) && ctrl_wdata.enable && !enable_q;
 
       if (wr) begin
         unique case (reg_sel)
@@ -632,7 +632,7 @@ module nb_csr
           dr2_shift_q <= apb_pwdata_i[Dr2ShiftWidth-1:0];
         end
         if (wr && (reg_sel == RegSine)) begin
-          sine_addr_q  <= apb_paddr_i[2+:SineIndexWidth];
+          sine_addr_q  <= apb_paddr_i[ApbByteWidth+:SineIndexWidth];
           sine_wdata_q <= apb_pwdata_i[SineWidth-1:0];
         end
       end

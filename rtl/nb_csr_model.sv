@@ -20,14 +20,14 @@ module nb_csr_model
     output logic            [  ApbDataWidth-1:0] rdata_o,
     output model_addr_reg_t                      addr_read_o,
     // shadow model port
-    output logic                                 shd_req_o,
-    output logic                                 shd_write_o,
-    output row_addr_t                            shd_row_o,
-    output logic            [WordIndexWidth-1:0] shd_word_o,
-    output logic            [  ApbDataWidth-1:0] shd_wdata_o,
-    input  logic                                 shd_ack_i,
-    input  logic                                 shd_err_i,
-    input  logic            [  ApbDataWidth-1:0] shd_rdata_i
+    output logic                                 shadow_req_o,
+    output logic                                 shadow_write_o,
+    output row_addr_t                            shadow_row_o,
+    output logic            [WordIndexWidth-1:0] shadow_word_o,
+    output logic            [  ApbDataWidth-1:0] shadow_wdata_o,
+    input  logic                                 shadow_ack_i,
+    input  logic                                 shadow_err_i,
+    input  logic            [  ApbDataWidth-1:0] shadow_rdata_i
 );
 
   // the reserved fields of MODEL_ADDR ignore writes
@@ -68,8 +68,8 @@ module nb_csr_model
   end
 
   // refusals of the completion cycle
-  assign refused_o = data_sel_i && (write_i ? (!full_strobe || shd_err_i) : shd_err_i);
-  assign error_o   = (read_wait_q || (req_q && write_q)) && shd_err_i;
+  assign refused_o = data_sel_i && (write_i ? (!full_strobe || shadow_err_i) : shadow_err_i);
+  assign error_o   = (read_wait_q || (req_q && write_q)) && shadow_err_i;
 
   // word address, stepping after every access that was not refused
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,27 +95,27 @@ module nb_csr_model
   end
 
   assign wait_o = wait_q;
-  assign rdata_o = (read_wait_q && !shd_err_i) ? shd_rdata_i : '0;
+  assign rdata_o = (read_wait_q && !shadow_err_i) ? shadow_rdata_i : '0;
 
   // shadow model port, writes answered at once and reads one cycle later
-  assign shd_req_o = req_q;
-  assign shd_write_o = write_q;
-  assign shd_row_o = row_q;
-  assign shd_word_o = word_q;
-  assign shd_wdata_o = wdata_q;
+  assign shadow_req_o = req_q;
+  assign shadow_write_o = write_q;
+  assign shadow_row_o = row_q;
+  assign shadow_word_o = word_q;
+  assign shadow_wdata_o = wdata_q;
 
   // checks
   `NB_ASSERT_INIT(addr_layout_fits, $bits(model_addr_reg_t) == ApbDataWidth)
   `NB_ASSERT(request_in_first_access,
-             shd_req_o == (access_i && data_sel_i && (write_i ? full_strobe : !read_wait_q)))
-  `NB_ASSERT(request_holds_data, shd_req_o && shd_write_o |-> write_i && (wdata_i == wdata_q))
+             shadow_req_o == (access_i && data_sel_i && (write_i ? full_strobe : !read_wait_q)))
+  `NB_ASSERT(request_holds_data, shadow_req_o && shadow_write_o |-> write_i && (wdata_i == wdata_q))
   `NB_ASSERT(wait_for_read, wait_q |-> access_i && data_sel_i && !write_i)
   `NB_ASSERT(wait_is_one_cycle, wait_q |=> !wait_q)
   `NB_ASSERT_NEVER(address_written_while_waiting, addr_write_i && (wait_q || read_wait_q))
-  `NB_ASSERT(read_answered, read_wait_q |-> shd_ack_i)
-  `NB_ASSERT(ack_expected, shd_ack_i |-> read_wait_q || (shd_req_o && shd_write_o))
-  `NB_ASSERT(write_answered, shd_req_o && shd_write_o |-> shd_ack_i)
-  `NB_ASSERT_KNOWN(request_known, shd_req_o)
+  `NB_ASSERT(read_answered, read_wait_q |-> shadow_ack_i)
+  `NB_ASSERT(ack_expected, shadow_ack_i |-> read_wait_q || (shadow_req_o && shadow_write_o))
+  `NB_ASSERT(write_answered, shadow_req_o && shadow_write_o |-> shadow_ack_i)
+  `NB_ASSERT_KNOWN(request_known, shadow_req_o)
   `NB_COVER(read_completes, access_i && data_sel_i && !write_i && read_wait_q)
 
 endmodule

@@ -21,8 +21,8 @@ module nb_dec
     input  logic                                              default_accept_i,
     input  logic       [OutDelayWidth-1:0]                    out_delay_i,
     // stored due vector of a replayed event, with its scores
-    input  logic                                              pb_due_valid_i,
-    input  algo_vec_t                                         pb_due_i,
+    input  logic                                              playback_due_valid_i,
+    input  algo_vec_t                                         playback_due_i,
     // decisions
     output decision_t                                         early_o,
     output algo_vec_t                                         due_o,
@@ -128,7 +128,7 @@ module nb_dec
       cut_epoch_q    <= score_tag_i.epoch;
       raw_q          <= raw;
       cut_score_q    <= score_i;
-      playback_due_q <= pb_due_i;
+      playback_due_q <= playback_due_i;
     end
   end
 
@@ -258,8 +258,9 @@ module nb_dec
   `NB_ASSERT_KNOWN(score_valid_known, score_valid_i)
   `NB_ASSERT(score_known, score_valid_i |-> !$isunknown({score_i, score_tag_i}))
   `NB_ASSERT(score_tag_valid, score_valid_i |-> score_tag_i.valid)
-  `NB_ASSERT(playback_due_present, score_valid_i && score_tag_i.playback |-> pb_due_valid_i)
-  `NB_ASSERT(playback_due_only_replayed, pb_due_valid_i |-> score_valid_i && score_tag_i.playback)
+  `NB_ASSERT(playback_due_present, score_valid_i && score_tag_i.playback |-> playback_due_valid_i)
+  `NB_ASSERT(playback_due_only_replayed,
+             playback_due_valid_i |-> score_valid_i && score_tag_i.playback)
   `NB_ASSERT(model_wr_known, model_wr_i.valid |-> !$isunknown(model_wr_i))
   `NB_ASSERT(score_bank_epoch, score_valid_i |-> (score_tag_i.bank == score_tag_i.epoch[0]))
   `NB_ASSERT(score_bank_not_written,

@@ -7,12 +7,12 @@ module nb_feat
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    input  logic                              evt_valid_i,
+    input  logic                              event_valid_i,
     // the object build ignores the reserved bits 63:48 of every object
     // verilator lint_off UNUSEDSIGNAL
-    input  payload_t                          evt_payload_i,
+    input  payload_t                          event_payload_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  tag_t                              evt_tag_i,
+    input  tag_t                              event_tag_i,
     // the tower build has no object features, so only the object build reads these
     // verilator lint_off UNUSEDSIGNAL
     input  logic         [       PtWidth-1:0] ht_threshold_i,
@@ -24,9 +24,9 @@ module nb_feat
     input  logic         [SineIndexWidth-1:0] sine_raddr_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic         [     SineWidth-1:0] sine_rdata_o,
-    output logic                              fv_valid_o,
-    output feature_vec_t                      fv_o,
-    output tag_t                              fv_tag_o
+    output logic                              features_valid_o,
+    output feature_vec_t                      features_o,
+    output tag_t                              features_tag_o
 );
 
   // sign-extended value with bit 15 inverted, so unsigned order is signed order
@@ -74,8 +74,8 @@ module nb_feat
     tag_t [LatFeatObj-1:0] tag_q;
     logic [LatFeatObj-1:0] valid_q;
 
-    feature_vec_t fv_d;
-    feature_vec_t fv_q;
+    feature_vec_t features_d;
+    feature_vec_t features_q;
 
     // sine table in bit slices
     assign lookup_index = {cos_index, sin_index};
@@ -104,7 +104,7 @@ module nb_feat
 
     // object unpacking
     for (genvar object = 0; object < NumObjects; object++) begin : g_unpack
-      assign objects[object]    = object_t'(evt_payload_i[ObjectSlot*object+:ObjectWidth]);
+      assign objects[object]    = object_t'(event_payload_i[ObjectSlot*object+:ObjectWidth]);
       assign object_pt[object]  = objects[object].pt;
       assign object_phi[object] = objects[object].phi;
     end
@@ -113,7 +113,7 @@ module nb_feat
     nb_sort u_sort (
         .clk_i,
         .rst_ni,
-        .in_valid_i (evt_valid_i),
+        .in_valid_i (event_valid_i),
         .objects_i  (objects),
         .out_valid_o(sort_valid),
         .ranked_o   (sort_ranked)
@@ -147,7 +147,7 @@ module nb_feat
     nb_feat_mht u_mht (
         .clk_i,
         .rst_ni,
-        .valid_i    (evt_valid_i),
+        .valid_i    (event_valid_i),
         .pt_i       (object_pt),
         .phi_i      (object_phi),
         .threshold_i(ht_threshold_i),
@@ -168,38 +168,38 @@ module nb_feat
         tag_q   <= '0;
         valid_q <= '0;
       end else begin
-        tag_q   <= {tag_q[LatFeatObj-2:0], evt_tag_i};
-        valid_q <= {valid_q[LatFeatObj-2:0], evt_valid_i};
+        tag_q   <= {tag_q[LatFeatObj-2:0], event_tag_i};
+        valid_q <= {valid_q[LatFeatObj-2:0], event_valid_i};
       end
     end
 
     // feature vector
     always_comb begin
-      fv_d = '0;
+      features_d = '0;
       for (int rank = 0; rank < NumRanked; rank++) begin
-        fv_d[FeatPtBase+rank] = ranked_q[RankedDelay-1][rank].pt;
-        fv_d[FeatEtaBase+rank] =
+        features_d[FeatPtBase+rank] = ranked_q[RankedDelay-1][rank].pt;
+        features_d[FeatEtaBase+rank] =
             offset_code(FeatureWidth'($signed(ranked_q[RankedDelay-1][rank].eta)));
-        fv_d[FeatPhiBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].phi);
-        fv_d[FeatTypeBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].kind);
+        features_d[FeatPhiBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].phi);
+        features_d[FeatTypeBase+rank] = FeatureWidth'(ranked_q[RankedDelay-1][rank].kind);
       end
       for (int pair = 0; pair < NumPairs; pair++) begin
-        fv_d[FeatDphiBase+pair] = offset_code(FeatureWidth'($signed(pair_dphi[pair])));
-        fv_d[FeatDr2Base+pair]  = pair_dr2[pair];
+        features_d[FeatDphiBase+pair] = offset_code(FeatureWidth'($signed(pair_dphi[pair])));
+        features_d[FeatDr2Base+pair]  = pair_dr2[pair];
       end
-      fv_d[FeatHt]      = mht_ht;
-      fv_d[FeatHtCount] = FeatureWidth'(mht_count);
-      fv_d[FeatMhtX]    = offset_code(mht_x);
-      fv_d[FeatMhtY]    = offset_code(mht_y);
+      features_d[FeatHt]      = mht_ht;
+      features_d[FeatHtCount] = FeatureWidth'(mht_count);
+      features_d[FeatMhtX]    = offset_code(mht_x);
+      features_d[FeatMhtY]    = offset_code(mht_y);
     end
 
     always_ff @(posedge clk_i) begin
-      fv_q <= fv_d;
+      features_q <= features_d;
     end
 
-    assign fv_valid_o = valid_q[LatFeatObj-1];
-    assign fv_o       = fv_q;
-    assign fv_tag_o   = tag_q[LatFeatObj-1];
+    assign features_valid_o = valid_q[LatFeatObj-1];
+    assign features_o       = features_q;
+    assign features_tag_o   = tag_q[LatFeatObj-1];
 
     // assertions
     `NB_ASSERT(sort_aligned, sort_valid == valid_q[LatSort-1])
@@ -213,12 +213,12 @@ module nb_feat
   end else begin : g_tower
 
     // the 64 sums are the features, passed on in the same cycle
-    assign fv_valid_o   = evt_valid_i;
-    assign fv_o         = feature_vec_t'(evt_payload_i);
-    assign fv_tag_o     = evt_tag_i;
+    assign features_valid_o = event_valid_i;
+    assign features_o       = feature_vec_t'(event_payload_i);
+    assign features_tag_o   = event_tag_i;
 
     // no sine table in this build
-    assign sine_rdata_o = '0;
+    assign sine_rdata_o     = '0;
 
     `NB_ASSERT_INIT(no_latency, LatFeatTwr == 0)
     `NB_ASSERT_NEVER(no_sine_write, sine_we_i)
@@ -227,8 +227,8 @@ module nb_feat
   end
 
   // assertions
-  `NB_ASSERT_KNOWN(evt_valid_known, evt_valid_i)
-  `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_o)
-  `NB_ASSERT(fv_known, fv_valid_o |-> !$isunknown({fv_o, fv_tag_o}))
+  `NB_ASSERT_KNOWN(event_valid_known, event_valid_i)
+  `NB_ASSERT_KNOWN(features_valid_known, features_valid_o)
+  `NB_ASSERT(features_known, features_valid_o |-> !$isunknown({features_o, features_tag_o}))
 
 endmodule

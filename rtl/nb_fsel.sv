@@ -6,9 +6,9 @@ module nb_fsel
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
     input  logic                                                           test_mode_i,
-    input  logic                                                           fv_valid_i,
-    input  bank_t                                                          fv_bank_i,
-    input  feature_vec_t                                                   fv_i,
+    input  logic                                                           features_valid_i,
+    input  bank_t                                                          features_bank_i,
+    input  feature_vec_t                                                   features_i,
     input  feature_index_t [NumBanks-1:0][SlotCycles-1:0][GatherWidth-1:0] feature_index_i,
     input  node_sel_t      [NumBanks-1:0][SlotCycles-1:0][   NumNodes-1:0] node_sel_i,
     output logic                                                           node_valid_o,
@@ -24,23 +24,23 @@ module nb_fsel
 
   nb_clk_gate u_fanout_gate (
       .clk_i,
-      .en_i     (fv_valid_i),
+      .en_i     (features_valid_i),
       .test_en_i(test_mode_i),
       .clk_o    (fanout_clk)
   );
 
   // held for the 4 phases of the event, no reset because nothing reads it before a load
   always_ff @(posedge fanout_clk) begin
-    feature_q <= fv_i;
+    feature_q <= features_i;
   end
 
   // fold sequencer
   fold_stage_t fanout_stage_d;
   fold_stage_t fanout_stage_q;
 
-  assign fanout_stage_d.valid = fv_valid_i | (fanout_stage_q.valid & (fanout_stage_q.phase != LastPhase));
-  assign fanout_stage_d.phase = fv_valid_i ? '0 : fanout_stage_q.phase + phase_t'(1);
-  assign fanout_stage_d.bank = fv_valid_i ? fv_bank_i : fanout_stage_q.bank;
+  assign fanout_stage_d.valid = features_valid_i | (fanout_stage_q.valid & (fanout_stage_q.phase != LastPhase));
+  assign fanout_stage_d.phase = features_valid_i ? '0 : fanout_stage_q.phase + phase_t'(1);
+  assign fanout_stage_d.bank = features_valid_i ? features_bank_i : fanout_stage_q.bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,10 +109,10 @@ module nb_fsel
   assign fanout_folding = fanout_stage_q.valid && fanout_stage_q.phase != '0;
 
   `NB_ASSERT_INIT(fold_fits_phase, SlotCycles == (1 << PhaseWidth))
-  `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
-  `NB_ASSERT(fv_bank_known, fv_valid_i |-> !$isunknown(fv_bank_i))
+  `NB_ASSERT_KNOWN(features_valid_known, features_valid_i)
+  `NB_ASSERT(features_bank_known, features_valid_i |-> !$isunknown(features_bank_i))
   `NB_ASSERT_KNOWN(node_valid_known, node_valid_o)
-  `NB_ASSERT_NEVER(event_while_busy, fv_valid_i && fanout_more)
+  `NB_ASSERT_NEVER(event_while_busy, features_valid_i && fanout_more)
 
   // the gated fanout register holds the event through its fold
   `NB_ASSERT(features_held, fanout_folding |-> $stable(feature_q))
@@ -121,9 +121,10 @@ module nb_fsel
   // every event leaves as one node cycle per phase, in order, with its own bank
   `NB_ASSERT(
       event_leaves_folded,
-      fv_valid_i |-> ##LatFsel node_valid_o && node_phase_o == phase_t'(0) ##1 node_valid_o && node_phase_o == phase_t'(1) ##1 node_valid_o && node_phase_o == phase_t'(2) ##1 node_valid_o && node_phase_o == LastPhase)
-  `NB_ASSERT(event_keeps_bank, fv_valid_i |-> ##LatFsel node_bank_o == $past(fv_bank_i, LatFsel))
-  `NB_ASSERT(fold_starts_from_event, node_valid_o && node_phase_o == '0 |-> $past(fv_valid_i,
+      features_valid_i |-> ##LatFsel node_valid_o && node_phase_o == phase_t'(0) ##1 node_valid_o && node_phase_o == phase_t'(1) ##1 node_valid_o && node_phase_o == phase_t'(2) ##1 node_valid_o && node_phase_o == LastPhase)
+  `NB_ASSERT(event_keeps_bank, features_valid_i |-> ##LatFsel node_bank_o == $past(features_bank_i,
+                                                                                   LatFsel))
+  `NB_ASSERT(fold_starts_from_event, node_valid_o && node_phase_o == '0 |-> $past(features_valid_i,
                                                                                   LatFsel))
   `NB_ASSERT(fold_without_gaps, node_valid_o && node_phase_o != '0 |-> $past(node_valid_o)
                                 && node_phase_o == $past(node_phase_o) + phase_t'(1))

@@ -31,17 +31,17 @@ module nb_lnk
     input  logic         [OrbitLsbWidth-1:0]                     orbit_lsb_i,
     input  logic                                                 window_open_i,
     // playback from nb_spy
-    input  logic                                                 pb_active_i,
-    input  logic                                                 pb_valid_i,
-    input  payload_t                                             pb_payload_i,
-    input  err_cause_t                                           pb_cause_i,
-    input  link_mask_t                                           pb_link_err_i,
+    input  logic                                                 replay_active_i,
+    input  logic                                                 playback_valid_i,
+    input  payload_t                                             playback_payload_i,
+    input  err_cause_t                                           playback_cause_i,
+    input  link_mask_t                                           playback_link_err_i,
     // event record
-    output logic                                                 evt_valid_o,
-    output payload_t                                             evt_payload_o,
-    output tag_t                                                 evt_tag_o,
-    output logic                                                 evt_read_o,
-    output logic                                                 evt_live_o,
+    output logic                                                 event_valid_o,
+    output payload_t                                             event_payload_o,
+    output tag_t                                                 event_tag_o,
+    output logic                                                 event_read_o,
+    output logic                                                 event_live_o,
     // status
     output link_status_t [     NumLinks-1:0]                     status_o,
     input  logic         [     NumLinks-1:0][LinkStickyBits-1:0] status_clear_i,
@@ -60,45 +60,45 @@ module nb_lnk
     logic   valid;
   } stamp_t;
 
-  logic                                            tready_q;
-  stamp_t                                          stamp_q;
-  logic        [LeadWidth-1:0]                     slot_q;
-  logic                                            read;
-  logic                                            deliver_any;
-  logic                                            event_now;
-  logic                                            live_now;
-  logic                                            replay_now;
-  logic                                            grid_valid;
-  logic                                            grid_valid_q;
+  logic                                                tready_q;
+  stamp_t                                              stamp_q;
+  logic        [LeadWidth-1:0]                         slot_q;
+  logic                                                read;
+  logic                                                deliver_any;
+  logic                                                event_now;
+  logic                                                live_now;
+  logic                                                replay_now;
+  logic                                                grid_valid;
+  logic                                                grid_valid_q;
 
-  logic        [ NumLinks-1:0]                     link_active;
-  logic        [ NumLinks-1:0]                     entry_valid;
-  logic        [ NumLinks-1:0][   RecordWidth-1:0] entry_data;
-  link_flags_t [ NumLinks-1:0]                     entry_flags;
-  link_flags_t [ NumLinks-1:0]                     status_set;
-  logic        [ NumLinks-1:0][               1:0] count_inc;
-  logic        [ NumLinks-1:0]                     locked;
-  logic        [ NumLinks-1:0][     LeadWidth-1:0] lead;
-  phase_t      [ NumLinks-1:0]                     beat3_phase;
+  logic        [ NumLinks-1:0]                         link_active;
+  logic        [ NumLinks-1:0]                         entry_valid;
+  logic        [ NumLinks-1:0][       RecordWidth-1:0] entry_data;
+  link_flags_t [ NumLinks-1:0]                         entry_flags;
+  link_flags_t [ NumLinks-1:0]                         status_set;
+  logic        [ NumLinks-1:0][LinkIncrementWidth-1:0] count_inc;
+  logic        [ NumLinks-1:0]                         locked;
+  logic        [ NumLinks-1:0][         LeadWidth-1:0] lead;
+  phase_t      [ NumLinks-1:0]                         beat3_phase;
 
-  link_flags_t [ NumLinks-1:0]                     sticky_q;
-  link_flags_t [ NumLinks-1:0]                     sticky_d;
-  link_flags_t [ NumLinks-1:0]                     sticky_kept;
-  logic        [ NumLinks-1:0][LinkCountWidth-1:0] count_q;
-  logic        [ NumLinks-1:0][  LinkCountWidth:0] count_sum;
-  logic                                            link_error_q;
-  logic                                            newly_set;
+  link_flags_t [ NumLinks-1:0]                         sticky_q;
+  link_flags_t [ NumLinks-1:0]                         sticky_d;
+  link_flags_t [ NumLinks-1:0]                         sticky_kept;
+  logic        [ NumLinks-1:0][    LinkCountWidth-1:0] count_q;
+  logic        [ NumLinks-1:0][      LinkCountWidth:0] count_sum;
+  logic                                                link_error_q;
+  logic                                                newly_set;
 
-  payload_t                                        payload_d;
-  payload_t                                        payload_q;
-  tag_t                                            tag_d;
-  tag_t                                            tag_q;
-  logic                                            evt_valid_q;
-  logic                                            event_error_q;
-  link_mask_t                                      link_err;
-  err_cause_t                                      cause;
-  link_mask_t                                      event_link_err;
-  err_cause_t                                      event_cause;
+  payload_t                                            payload_d;
+  payload_t                                            payload_q;
+  tag_t                                                tag_d;
+  tag_t                                                tag_q;
+  logic                                                event_valid_q;
+  logic                                                event_error_q;
+  link_mask_t                                          link_err;
+  err_cause_t                                          cause;
+  link_mask_t                                          event_link_err;
+  err_cause_t                                          event_cause;
 
   // no backpressure, ready from one cycle after reset ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,12 +147,12 @@ module nb_lnk
 
   // per-link receivers
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
-    logic                                         rec_valid;
-    crossing_t                                    rec_crossing;
-    logic      [BeatsPerEvent-1:0][LinkWidth-1:0] rec_data;
-    logic                                         rec_framing;
-    logic                                         rec_missing;
-    logic                                         rec_resync;
+    logic                                         record_valid;
+    crossing_t                                    record_crossing;
+    logic      [BeatsPerEvent-1:0][LinkWidth-1:0] record_data;
+    logic                                         record_framing;
+    logic                                         record_missing;
+    logic                                         record_resync;
 
     assign link_active[l] = enable_i && link_en_i[l];
 
@@ -161,21 +161,21 @@ module nb_lnk
     ) u_frame (
         .clk_i,
         .rst_ni,
-        .active_i      (link_active[l]),
-        .phase_valid_i (grid_valid),
-        .tdata_i       (tdata_i[l]),
-        .tuser_i       (tuser_i[l]),
-        .tlast_i       (tlast_i[l]),
-        .tvalid_i      (tvalid_i[l]),
-        .resync_i      (resync_pulse_i),
-        .phase_i       (phase_i),
-        .rec_valid_o   (rec_valid),
-        .rec_crossing_o(rec_crossing),
-        .rec_data_o    (rec_data),
-        .rec_framing_o (rec_framing),
-        .rec_missing_o (rec_missing),
-        .rec_resync_o  (rec_resync),
-        .beat3_phase_o (beat3_phase[l])
+        .active_i         (link_active[l]),
+        .phase_valid_i    (grid_valid),
+        .tdata_i          (tdata_i[l]),
+        .tuser_i          (tuser_i[l]),
+        .tlast_i          (tlast_i[l]),
+        .tvalid_i         (tvalid_i[l]),
+        .resync_i         (resync_pulse_i),
+        .phase_i          (phase_i),
+        .record_valid_o   (record_valid),
+        .record_crossing_o(record_crossing),
+        .record_data_o    (record_data),
+        .record_framing_o (record_framing),
+        .record_missing_o (record_missing),
+        .record_resync_o  (record_resync),
+        .beat3_phase_o    (beat3_phase[l])
     );
 
     // records that end at or before the run-start resync are discarded
@@ -184,31 +184,31 @@ module nb_lnk
     ) u_align (
         .clk_i,
         .rst_ni,
-        .active_i       (link_active[l] && grid_valid_q),
-        .rec_valid_i    (rec_valid),
-        .rec_crossing_i (rec_crossing),
-        .rec_data_i     (rec_data),
-        .rec_framing_i  (rec_framing),
-        .rec_missing_i  (rec_missing),
-        .rec_resync_i   (rec_resync),
-        .slot_i         (slot_q),
-        .slot_valid_i   (slot_valid_i),
-        .slot_crossing_i(slot_crossing_i),
-        .read_i         (read),
-        .entry_valid_o  (entry_valid[l]),
-        .entry_data_o   (entry_data[l]),
-        .entry_flags_o  (entry_flags[l]),
-        .status_set_o   (status_set[l]),
-        .count_inc_o    (count_inc[l]),
-        .locked_o       (locked[l]),
-        .lead_o         (lead[l])
+        .active_i         (link_active[l] && grid_valid_q),
+        .record_valid_i   (record_valid),
+        .record_crossing_i(record_crossing),
+        .record_data_i    (record_data),
+        .record_framing_i (record_framing),
+        .record_missing_i (record_missing),
+        .record_resync_i  (record_resync),
+        .slot_i           (slot_q),
+        .slot_valid_i     (slot_valid_i),
+        .slot_crossing_i  (slot_crossing_i),
+        .read_i           (read),
+        .entry_valid_o    (entry_valid[l]),
+        .entry_data_o     (entry_data[l]),
+        .entry_flags_o    (entry_flags[l]),
+        .status_set_o     (status_set[l]),
+        .count_inc_o      (count_inc[l]),
+        .locked_o         (locked[l]),
+        .lead_o           (lead[l])
     );
   end
 
   // event rule, live records are read and dropped while a playback runs
   assign deliver_any = |(link_en_i & entry_valid);
-  assign live_now    = read && !pb_active_i && (!window_open_i || deliver_any);
-  assign replay_now  = read && pb_active_i && pb_valid_i;
+  assign live_now    = read && !replay_active_i && (!window_open_i || deliver_any);
+  assign replay_now  = read && replay_active_i && playback_valid_i;
   assign event_now   = live_now || replay_now;
 
   always_comb begin
@@ -237,10 +237,10 @@ module nb_lnk
   always_comb begin
     event_cause    = cause;
     event_link_err = link_err;
-    if (pb_active_i) begin
-      event_cause       = pb_cause_i;
-      event_cause.model = pb_cause_i.model || !stamp_q.valid;
-      event_link_err    = pb_link_err_i;
+    if (replay_active_i) begin
+      event_cause       = playback_cause_i;
+      event_cause.model = playback_cause_i.model || !stamp_q.valid;
+      event_link_err    = playback_link_err_i;
     end
   end
 
@@ -251,7 +251,7 @@ module nb_lnk
     tag_d.orbit_lsb = orbit_lsb_i;
     tag_d.cause     = event_cause;
     tag_d.link_err  = event_link_err;
-    tag_d.playback  = pb_active_i;
+    tag_d.playback  = replay_active_i;
     tag_d.bank      = stamp_q.bank;
     tag_d.epoch     = stamp_q.epoch;
   end
@@ -259,11 +259,11 @@ module nb_lnk
   // event register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_valid_q   <= 1'b0;
+      event_valid_q <= 1'b0;
       event_error_q <= 1'b0;
       tag_q         <= '0;
     end else begin
-      evt_valid_q   <= event_now;
+      event_valid_q <= event_now;
       event_error_q <= live_now && (cause != '0);
       if (event_now) begin
         tag_q <= tag_d;
@@ -271,19 +271,19 @@ module nb_lnk
     end
   end
 
-  // payload has no reset, evt_valid qualifies it
+  // payload has no reset, event_valid qualifies it
   always_ff @(posedge clk_i) begin
     if (event_now) begin
-      payload_q <= pb_active_i ? pb_payload_i : payload_d;
+      payload_q <= replay_active_i ? playback_payload_i : payload_d;
     end
   end
 
-  assign evt_valid_o   = evt_valid_q;
-  assign evt_payload_o = payload_q;
-  assign evt_tag_o     = tag_q;
-  assign evt_read_o    = event_now;
-  assign evt_live_o    = live_now;
-  assign event_error_o = event_error_q;
+  assign event_valid_o   = event_valid_q;
+  assign event_payload_o = payload_q;
+  assign event_tag_o     = tag_q;
+  assign event_read_o    = event_now;
+  assign event_live_o    = live_now;
+  assign event_error_o   = event_error_q;
 
   // sticky status and error counters
   // The clear arrives in the access cycle of its register write. A flag set in that cycle stays
@@ -337,26 +337,27 @@ module nb_lnk
   `NB_ASSERT(tready_high_after_first, rst_ni && $past(rst_ni) |-> tready_o == '1, clk_i, 1'b1)
   `NB_ASSERT(enable_needs_ready, enable_i |-> tready_q)
   `NB_ASSERT(model_bank_is_epoch_bit, bank_i == epoch_i[0])
-  `NB_ASSERT(tag_bank_is_epoch_bit, evt_valid_o |-> evt_tag_o.bank == evt_tag_o.epoch[0])
-  `NB_ASSERT(tag_model_stamp, evt_valid_o && !evt_tag_o.playback |-> evt_tag_o.cause.model == !$past
-                              (model_valid_i, 2))
-  `NB_ASSERT(tag_epoch_stamp, evt_valid_o |-> (evt_tag_o.epoch == $past(epoch_i, 2)
-                              ) && (evt_tag_o.bank == $past(bank_i, 2)))
+  `NB_ASSERT(tag_bank_is_epoch_bit, event_valid_o |-> event_tag_o.bank == event_tag_o.epoch[0])
+  `NB_ASSERT(tag_model_stamp,
+             event_valid_o && !event_tag_o.playback |-> event_tag_o.cause.model == !$past
+             (model_valid_i, 2))
+  `NB_ASSERT(tag_epoch_stamp, event_valid_o |-> (event_tag_o.epoch == $past(epoch_i, 2)
+                              ) && (event_tag_o.bank == $past(bank_i, 2)))
   `NB_ASSERT(read_in_phase0, event_now |-> phase_i == '0 && running_i)
   `NB_ASSERT(one_read_per_slot, event_now |-> !$past(event_now) && !$past(event_now, 2) && !$past
                                 (event_now, 3))
   `NB_ASSERT(slot_table_current, running_i |-> slot_valid_i[CurrentSlot])
-  `NB_ASSERT_KNOWN(valid_known, {evt_valid_o, evt_read_o, link_error_o, event_error_o})
-  `NB_ASSERT_KNOWN(tag_known, evt_valid_o ? evt_tag_o : '0)
-  `NB_ASSERT_KNOWN(payload_known, evt_valid_o ? evt_payload_o : '0)
-  `NB_ASSERT(error_with_event, event_error_o |-> evt_valid_o && evt_tag_o.cause != '0)
-  `NB_ASSERT_KNOWN(playback_known, {pb_active_i, pb_valid_i})
-  `NB_ASSERT(playback_valid_active, pb_valid_i |-> pb_active_i)
-  `NB_ASSERT(playback_valid_in_read, pb_valid_i |-> read)
-  `NB_ASSERT(live_is_read, evt_live_o |-> evt_read_o && !pb_active_i)
-  `NB_ASSERT(error_only_live, event_error_o |-> !evt_tag_o.playback)
-  `NB_ASSERT(playback_entry_known, replay_now |-> !$isunknown({pb_payload_i, pb_cause_i,
-                                                               pb_link_err_i}))
+  `NB_ASSERT_KNOWN(valid_known, {event_valid_o, event_read_o, link_error_o, event_error_o})
+  `NB_ASSERT_KNOWN(tag_known, event_valid_o ? event_tag_o : '0)
+  `NB_ASSERT_KNOWN(payload_known, event_valid_o ? event_payload_o : '0)
+  `NB_ASSERT(error_with_event, event_error_o |-> event_valid_o && event_tag_o.cause != '0)
+  `NB_ASSERT_KNOWN(playback_known, {replay_active_i, playback_valid_i})
+  `NB_ASSERT(playback_valid_active, playback_valid_i |-> replay_active_i)
+  `NB_ASSERT(playback_valid_in_read, playback_valid_i |-> read)
+  `NB_ASSERT(live_is_read, event_live_o |-> event_read_o && !replay_active_i)
+  `NB_ASSERT(error_only_live, event_error_o |-> !event_tag_o.playback)
+  `NB_ASSERT(playback_entry_known, replay_now |-> !$isunknown
+                                   ({playback_payload_i, playback_cause_i, playback_link_err_i}))
 
   // sticky bits against their clear
   for (genvar l = 0; l < NumLinks; l++) begin : g_sticky_check

@@ -10,12 +10,12 @@ module nb_lnk_align
     input  logic                               rst_ni,
     input  logic                               active_i,
     // record from the framing checker
-    input  logic                               rec_valid_i,
-    input  crossing_t                          rec_crossing_i,
-    input  logic      [       RecordWidth-1:0] rec_data_i,
-    input  logic                               rec_framing_i,
-    input  logic                               rec_missing_i,
-    input  logic                               rec_resync_i,
+    input  logic                               record_valid_i,
+    input  crossing_t                          record_crossing_i,
+    input  logic      [       RecordWidth-1:0] record_data_i,
+    input  logic                               record_framing_i,
+    input  logic                               record_missing_i,
+    input  logic                               record_resync_i,
     // slot numbering
     input  logic      [         LeadWidth-1:0] slot_i,
     input  logic      [         SlotTable-1:0] slot_valid_i,
@@ -70,13 +70,13 @@ module nb_lnk_align
   // crossing matches against the slots from the next read on, and the last three read
   for (genvar k = 0; k < AlignDepth; k++) begin : g_match
     assign match[k] = slot_valid_i[CurrentSlot+1+k]
-        && (slot_crossing_i[CurrentSlot+1+k] == rec_crossing_i);
+        && (slot_crossing_i[CurrentSlot+1+k] == record_crossing_i);
   end
 
   always_comb begin
     match_late = 1'b0;
     for (int unsigned k = 0; k <= CurrentSlot; k++) begin
-      match_late |= slot_valid_i[k] && (slot_crossing_i[k] == rec_crossing_i);
+      match_late |= slot_valid_i[k] && (slot_crossing_i[k] == record_crossing_i);
     end
   end
 
@@ -90,8 +90,8 @@ module nb_lnk_align
   end
 
   assign match_unique = (match != '0) && ((match & (match - AlignDepth'(1))) == '0);
-  assign clean = !(rec_framing_i || rec_missing_i || rec_resync_i);
-  assign record_in = active_i && rec_valid_i;
+  assign clean = !(record_framing_i || record_missing_i || record_resync_i);
+  assign record_in = active_i && record_valid_i;
 
   // placement by the locked lead
   assign candidate = locked_q && clean && match_unique && (match_lead != lead_q);
@@ -108,9 +108,9 @@ module nb_lnk_align
 
   always_comb begin
     write_flags              = '0;
-    write_flags[FlagFraming] = rec_framing_i || occupied;
-    write_flags[FlagMissing] = rec_missing_i;
-    write_flags[FlagResync]  = rec_resync_i;
+    write_flags[FlagFraming] = record_framing_i || occupied;
+    write_flags[FlagMissing] = record_missing_i;
+    write_flags[FlagResync]  = record_resync_i;
     if (locked_q && !relock && !match[lead_q]) begin
       write_flags[FlagLate]       = match_late;
       write_flags[FlagMisaligned] = !match_late;
@@ -162,7 +162,7 @@ module nb_lnk_align
           valid_q[i] <= 1'b0;
         end else if (write_select[i]) begin
           valid_q[i]    <= 1'b1;
-          crossing_q[i] <= rec_crossing_i;
+          crossing_q[i] <= record_crossing_i;
           flags_q[i]    <= write_flags;
         end else if (read_i && (slot_i == lead_t'(i))) begin
           valid_q[i] <= 1'b0;
@@ -175,7 +175,7 @@ module nb_lnk_align
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < AlignDepth; i++) begin
       if (write_select[i]) begin
-        data_q[i] <= rec_data_i;
+        data_q[i] <= record_data_i;
       end
     end
   end
@@ -199,9 +199,9 @@ module nb_lnk_align
       status_set_o = write_flags;
     end else if (drop) begin
       status_set_o                 = '0;
-      status_set_o[FlagFraming]    = rec_framing_i;
-      status_set_o[FlagMissing]    = rec_missing_i;
-      status_set_o[FlagResync]     = rec_resync_i;
+      status_set_o[FlagFraming]    = record_framing_i;
+      status_set_o[FlagMissing]    = record_missing_i;
+      status_set_o[FlagResync]     = record_resync_i;
       status_set_o[FlagMisaligned] = 1'b1;
     end
     if (read_i && read_mismatch) begin
@@ -220,7 +220,7 @@ module nb_lnk_align
   `NB_ASSERT(entry_cleared_after_read,
              read_i && !write_select[slot_i] && active_i |=> !valid_q[$past(slot_i)])
   `NB_ASSERT(unlocked_writes_match, write && !locked_q |-> match[write_lead])
-  `NB_ASSERT(record_only_when_active, record_in |-> !$isunknown(rec_crossing_i))
+  `NB_ASSERT(record_only_when_active, record_in |-> !$isunknown(record_crossing_i))
   `NB_ASSERT_KNOWN(entry_known, entry_valid_o)
 
 endmodule

@@ -15,12 +15,12 @@ module nb_lnk_frame
     input  logic                                         tvalid_i,
     input  logic                                         resync_i,
     input  phase_t                                       phase_i,
-    output logic                                         rec_valid_o,
-    output crossing_t                                    rec_crossing_o,
-    output logic      [BeatsPerEvent-1:0][LinkWidth-1:0] rec_data_o,
-    output logic                                         rec_framing_o,
-    output logic                                         rec_missing_o,
-    output logic                                         rec_resync_o,
+    output logic                                         record_valid_o,
+    output crossing_t                                    record_crossing_o,
+    output logic      [BeatsPerEvent-1:0][LinkWidth-1:0] record_data_o,
+    output logic                                         record_framing_o,
+    output logic                                         record_missing_o,
+    output logic                                         record_resync_o,
     output phase_t                                       beat3_phase_o
 );
 
@@ -54,16 +54,16 @@ module nb_lnk_frame
   phase_t                                        beat3_phase_q;
 
   // beat decode
-  assign beat_valid    = active_i && tvalid_i;
-  assign beat          = tuser_i[UserWidth-1:CrossingWidth];
-  assign beat_crossing = tuser_i[CrossingWidth-1:0];
-  assign beat_start    = (beat == '0) || !open_q;
-  assign beat_ends     = tlast_i || (beat == LastBeat);
-  assign beat_bad_last = tlast_i != (beat == LastBeat);
-  assign beat_bit      = beat_mask_t'(1) << beat;
+  assign beat_valid     = active_i && tvalid_i;
+  assign beat           = tuser_i[UserWidth-1:CrossingWidth];
+  assign beat_crossing  = tuser_i[CrossingWidth-1:0];
+  assign beat_start     = (beat == '0) || !open_q;
+  assign beat_ends      = tlast_i || (beat == LastBeat);
+  assign beat_bad_last  = tlast_i != (beat == LastBeat);
+  assign beat_bit       = beat_mask_t'(1) << beat;
 
   // a beat 0 closes the open record, which then counts as ended in the previous cycle
-  assign rec_valid_o   = done_q || (open_q && beat_valid && (beat == '0));
+  assign record_valid_o = done_q || (open_q && beat_valid && (beat == '0));
 
   always_comb begin
     open_d      = open_q;
@@ -134,13 +134,13 @@ module nb_lnk_frame
 
   // record out
   for (genvar b = 0; b < BeatsPerEvent; b++) begin : g_beat
-    assign rec_data_o[b] = mask_q[b] ? data_q[b] : '0;
+    assign record_data_o[b] = mask_q[b] ? data_q[b] : '0;
   end
-  assign rec_crossing_o = crossing_q;
-  assign rec_framing_o  = framing_q;
-  assign rec_missing_o  = mask_q != '1;
-  assign rec_resync_o   = resync_q;
-  assign beat3_phase_o  = beat3_phase_q;
+  assign record_crossing_o = crossing_q;
+  assign record_framing_o = framing_q;
+  assign record_missing_o = mask_q != '1;
+  assign record_resync_o = resync_q;
+  assign beat3_phase_o = beat3_phase_q;
 
   // checks
   `NB_ASSERT(open_or_done, !(open_q && done_q))
@@ -148,7 +148,7 @@ module nb_lnk_frame
   `NB_ASSERT(done_has_beats, done_q |-> mask_q != '0)
   `NB_ASSERT(done_is_pulse, done_q |=> !done_q || $past(beat_valid))
   `NB_ASSERT(last_beat_in_mask, (open_q || done_q) |-> mask_q[last_beat_q])
-  `NB_ASSERT_KNOWN(record_known, rec_valid_o)
+  `NB_ASSERT_KNOWN(record_known, record_valid_o)
   `NB_ASSERT_KNOWN(beat_known, tvalid_i)
 
 endmodule

@@ -12,14 +12,14 @@ module nb_mdl
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // shadow access
-    input  logic                            shd_req_i,
-    input  logic                            shd_write_i,
-    input  row_addr_t                       shd_row_i,
-    input  logic      [ WordIndexWidth-1:0] shd_word_i,
-    input  logic      [   ApbDataWidth-1:0] shd_wdata_i,
-    output logic                            shd_ack_o,
-    output logic                            shd_err_o,
-    output logic      [   ApbDataWidth-1:0] shd_rdata_o,
+    input  logic                            shadow_req_i,
+    input  logic                            shadow_write_i,
+    input  row_addr_t                       shadow_row_i,
+    input  logic      [ WordIndexWidth-1:0] shadow_word_i,
+    input  logic      [   ApbDataWidth-1:0] shadow_wdata_i,
+    output logic                            shadow_ack_o,
+    output logic                            shadow_err_o,
+    output logic      [   ApbDataWidth-1:0] shadow_rdata_o,
     // commit conditions
     input  logic                            commit_req_i,
     input  logic                            enable_i,
@@ -130,18 +130,18 @@ module nb_mdl
   // shadow store
   row_words_t sram_rdata;
   row_words_t [TailRows-1:0] tail_q;
-  logic shd_read;
-  logic shd_write;
-  logic shd_tree_write;
-  logic shd_tail_write;
-  logic shd_refused;
-  logic shd_tree_row;
-  logic shd_tail_row;
-  logic shd_row_exists;
-  logic shd_read_q;
-  logic shd_err_q;
-  logic shd_tail_q;
-  logic [WordWidth-1:0] shd_tail_word_q;
+  logic shadow_read_req;
+  logic shadow_write_req;
+  logic shadow_tree_write;
+  logic shadow_tail_write;
+  logic shadow_refused;
+  logic shadow_tree_row;
+  logic shadow_tail_row;
+  logic shadow_row_exists;
+  logic shadow_read_q;
+  logic shadow_err_q;
+  logic shadow_tail_q;
+  logic [WordWidth-1:0] shadow_tail_word_q;
 
   // macro port register
   logic copy_read;
@@ -154,7 +154,7 @@ module nb_mdl
   logic [WordWidth-1:0] ram_wdata_q;
 
   // word fetched for shadow reads
-  shadow_addr_t shd_addr;
+  shadow_addr_t shadow_addr;
   logic fetch;
   logic fetch_held;
   logic held_valid_q;
@@ -302,31 +302,32 @@ module nb_mdl
   end
 
   // shadow access
-  assign shd_read = shd_req_i && !shd_write_i;
-  assign shd_write = shd_req_i && shd_write_i;
-  assign shd_tree_row = tree_row(shd_row_i);
-  assign shd_tail_row = tail_row(shd_row_i);
-  assign shd_row_exists = shd_tree_row || shd_tail_row;
-  assign shd_refused = !shd_row_exists || (shd_write_i ? pending_q : (copying_q || start));
-  assign shd_tree_write = shd_write && !shd_refused && shd_tree_row;
-  assign shd_tail_write = shd_write && !shd_refused && shd_tail_row;
+  assign shadow_read_req = shadow_req_i && !shadow_write_i;
+  assign shadow_write_req = shadow_req_i && shadow_write_i;
+  assign shadow_tree_row = tree_row(shadow_row_i);
+  assign shadow_tail_row = tail_row(shadow_row_i);
+  assign shadow_row_exists = shadow_tree_row || shadow_tail_row;
+  assign shadow_refused = !shadow_row_exists || (shadow_write_i ? pending_q : (copying_q || start));
+  assign shadow_tree_write = shadow_write_req && !shadow_refused && shadow_tree_row;
+  assign shadow_tail_write = shadow_write_req && !shadow_refused && shadow_tail_row;
 
   // The word at the shadow address is fetched as soon as the address settles, because a read
   // is answered in the cycle after its request and the macro pins only take registered values.
   // The address is held for a cycle before every read, as MODEL_ADDR is during the setup phase.
-  assign shd_addr = '{row: shd_row_i, word: shd_word_i};
-  assign fetch_held = held_valid_q && (held_addr_q == shd_addr);
-  assign fetch = shd_tree_row && !fetch_held && !copy_read && !shd_tree_write;
+  assign shadow_addr = '{row: shadow_row_i, word: shadow_word_i};
+  assign fetch_held = held_valid_q && (held_addr_q == shadow_addr);
+  assign fetch = shadow_tree_row && !fetch_held && !copy_read && !shadow_tree_write;
 
   // macro requests of the next cycle
   assign copy_read = issue_d && (issue_index_d >= row_addr_t'(TailRows));
 
   always_comb begin
     for (int unsigned w = 0; w < WordsPerRow; w++) begin
-      ram_ce_d[w] = copy_read || ((fetch || shd_tree_write) && (shd_word_i == WordIndexWidth'(w)));
-      ram_we_d[w] = shd_tree_write && (shd_word_i == WordIndexWidth'(w));
+      ram_ce_d[w] = copy_read || ((fetch || shadow_tree_write) && (shadow_word_i == WordIndexWidth'(w)));
+      ram_we_d[w] = shadow_tree_write && (shadow_word_i == WordIndexWidth'(w));
     end
-    ram_addr_d = copy_read ? SramAddrWidth'(copy_row(issue_index_d)) : shd_row_i[SramAddrWidth-1:0];
+    ram_addr_d = copy_read ? SramAddrWidth'(copy_row(issue_index_d)) :
+        shadow_row_i[SramAddrWidth-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,8 +345,8 @@ module nb_mdl
     if (ram_ce_d != '0) begin
       ram_addr_q <= ram_addr_d;
     end
-    if (shd_tree_write) begin
-      ram_wdata_q <= shd_wdata_i;
+    if (shadow_tree_write) begin
+      ram_wdata_q <= shadow_wdata_i;
     end
   end
 
@@ -376,13 +377,13 @@ module nb_mdl
     end else begin
       if (fetch) begin
         held_valid_q <= 1'b1;
-        held_addr_q  <= shd_addr;
-      end else if (shd_tree_write && fetch_held) begin
+        held_addr_q  <= shadow_addr;
+      end else if (shadow_tree_write && fetch_held) begin
         held_valid_q <= 1'b0;
       end
       fetch_q <= fetch;
       if (fetch) begin
-        fetch_word_q <= shd_word_i;
+        fetch_word_q <= shadow_word_i;
       end
       fetch_data_q <= fetch_q;
       if (fetch_q) begin
@@ -400,44 +401,44 @@ module nb_mdl
 
   // shadow tail rows are model data, written before any commit that uses them
   always_ff @(posedge clk_i) begin
-    if (shd_tail_write) begin
-      tail_q[tail_index(shd_row_i)][shd_word_i] <= shd_wdata_i;
+    if (shadow_tail_write) begin
+      tail_q[tail_index(shadow_row_i)][shadow_word_i] <= shadow_wdata_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (shd_read) begin
-      shd_tail_word_q <= tail_q[tail_index(shd_row_i)][shd_word_i];
+    if (shadow_read_req) begin
+      shadow_tail_word_q <= tail_q[tail_index(shadow_row_i)][shadow_word_i];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shd_read_q <= 1'b0;
-      shd_err_q  <= 1'b0;
-      shd_tail_q <= 1'b0;
+      shadow_read_q <= 1'b0;
+      shadow_err_q  <= 1'b0;
+      shadow_tail_q <= 1'b0;
     end else begin
-      shd_read_q <= shd_read;
-      if (shd_read) begin
-        shd_err_q  <= shd_refused;
-        shd_tail_q <= shd_tail_row;
+      shadow_read_q <= shadow_read_req;
+      if (shadow_read_req) begin
+        shadow_err_q  <= shadow_refused;
+        shadow_tail_q <= shadow_tail_row;
       end
     end
   end
 
   // writes answer at once, reads one cycle later
-  assign shd_ack_o = shd_write || shd_read_q;
-  assign shd_err_o = shd_write ? shd_refused : (shd_read_q && shd_err_q);
+  assign shadow_ack_o = shadow_write_req || shadow_read_q;
+  assign shadow_err_o = shadow_write_req ? shadow_refused : (shadow_read_q && shadow_err_q);
 
   always_comb begin
-    shd_rdata_o = '0;
-    if (shd_read_q && !shd_err_q) begin
-      if (shd_tail_q) begin
-        shd_rdata_o = shd_tail_word_q;
+    shadow_rdata_o = '0;
+    if (shadow_read_q && !shadow_err_q) begin
+      if (shadow_tail_q) begin
+        shadow_rdata_o = shadow_tail_word_q;
       end else if (fetch_data_q) begin
-        shd_rdata_o = sram_rdata[fetch_data_word_q];
+        shadow_rdata_o = sram_rdata[fetch_data_word_q];
       end else begin
-        shd_rdata_o = fetch_buffer_q;
+        shadow_rdata_o = fetch_buffer_q;
       end
     end
   end
@@ -474,10 +475,11 @@ module nb_mdl
   end
 `endif
 
-  `NB_ASSERT_NEVER(access_during_copy, issue && shd_req_i && !shd_refused)
-  `NB_ASSERT_NEVER(req_during_read, shd_req_i && shd_read_q)
+  `NB_ASSERT_NEVER(access_during_copy, issue && shadow_req_i && !shadow_refused)
+  `NB_ASSERT_NEVER(req_during_read, shadow_req_i && shadow_read_q)
   `NB_ASSERT(copying_is_pending, copying_q |-> pending_q)
-  `NB_ASSERT_NEVER(shadow_write_while_pending, pending_q && (shd_tail_write || shd_tree_write))
+  `NB_ASSERT_NEVER(shadow_write_while_pending,
+                   pending_q && (shadow_tail_write || shadow_tree_write))
   `NB_ASSERT(
       start_in_window,
       start |-> enable_i && window_open_i && (window_left_i >= WindowLeftWidth'(RowCount + CopyLatency)))
@@ -502,21 +504,23 @@ module nb_mdl
   `NB_ASSERT(done_after_last_row, done_q |-> $past(wr_valid_q) && ($past(wr_row_q)
                                   == row_addr_t'(TreeRows - 1)))
   `NB_ASSERT_NEVER(start_while_issuing, start && issue_q)
-  `NB_ASSERT_NEVER(copy_read_with_write, copy_read && shd_tree_write)
+  `NB_ASSERT_NEVER(copy_read_with_write, copy_read && shadow_tree_write)
   `NB_ASSERT(copy_read_is_tree_row, ram_ce_q == '1 |-> issue_q && !tail_row(issue_row))
-  `NB_ASSERT_ONEHOT0(one_port_request, {copy_read, fetch, shd_tree_write})
-  `NB_ASSERT(read_word_fetched, shd_read && !shd_refused && shd_tree_row |-> fetch_held)
-  `NB_ASSERT(macro_write_follows_request, ram_we_q != '0 |-> $past(shd_tree_write))
+  `NB_ASSERT_ONEHOT0(one_port_request, {copy_read, fetch, shadow_tree_write})
+  `NB_ASSERT(read_word_fetched,
+             shadow_read_req && !shadow_refused && shadow_tree_row |-> fetch_held)
+  `NB_ASSERT(macro_write_follows_request, ram_we_q != '0 |-> $past(shadow_tree_write))
   `NB_ASSERT_KNOWN(macro_enables_known, {ram_ce_q, ram_we_q})
   `NB_ASSERT_KNOWN(bus_valid_known, wr_valid_q)
   `NB_ASSERT_KNOWN(bus_known, wr_valid_q ? {wr_bank_q, wr_row_q} : '0)
   `NB_ASSERT_KNOWN(state_known, {pending_q, copying_q, model_valid_q, bank_q, epoch_q, done_q,
                                  abort_q, held_valid_q, fetch_q, fetch_data_q})
-  `NB_ASSERT_KNOWN(ack_known, shd_ack_o)
+  `NB_ASSERT_KNOWN(ack_known, shadow_ack_o)
   `NB_COVER(cover_abort, abort_q)
   `NB_COVER(cover_abort_copying, abort_q && $past(copying_q))
   `NB_COVER(cover_done, done_q)
-  `NB_COVER(cover_read_from_macro, shd_read_q && !shd_err_q && !shd_tail_q && fetch_data_q)
-  `NB_COVER(cover_read_from_buffer, shd_read_q && !shd_err_q && !shd_tail_q && !fetch_data_q)
+  `NB_COVER(cover_read_from_macro, shadow_read_q && !shadow_err_q && !shadow_tail_q && fetch_data_q)
+  `NB_COVER(cover_read_from_buffer,
+            shadow_read_q && !shadow_err_q && !shadow_tail_q && !fetch_data_q)
 
 endmodule

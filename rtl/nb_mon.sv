@@ -39,13 +39,13 @@ module nb_mon
   localparam int unsigned AlgoIndexWidth = $clog2(NumAlgos);
 
   // register map
-  localparam logic [ApbAddrWidth-1:0] AddrBase = 12'h800;
-  localparam logic [ApbAddrWidth-1:0] AddrWindow = 12'h800;
-  localparam logic [ApbAddrWidth-1:0] AddrSeq = 12'h804;
-  localparam logic [ApbAddrWidth-1:0] AddrEvents = 12'h808;
-  localparam logic [ApbAddrWidth-1:0] AddrErrors = 12'h80C;
-  localparam logic [ApbAddrWidth-1:0] AddrRaw = 12'h900;
-  localparam logic [ApbAddrWidth-1:0] AddrPass = 12'h980;
+  localparam logic [ApbAddrWidth-1:0] AddrBase = ApbAddrWidth'('h800);
+  localparam logic [ApbAddrWidth-1:0] AddrWindow = ApbAddrWidth'('h800);
+  localparam logic [ApbAddrWidth-1:0] AddrSeq = ApbAddrWidth'('h804);
+  localparam logic [ApbAddrWidth-1:0] AddrEvents = ApbAddrWidth'('h808);
+  localparam logic [ApbAddrWidth-1:0] AddrErrors = ApbAddrWidth'('h80C);
+  localparam logic [ApbAddrWidth-1:0] AddrRaw = ApbAddrWidth'('h900);
+  localparam logic [ApbAddrWidth-1:0] AddrPass = ApbAddrWidth'('h980);
   localparam int unsigned RangeShift = 9;
   localparam int unsigned ArrayShift = 7;
 
@@ -128,11 +128,11 @@ module nb_mon
   algo_count_t bank_pass_q;
 
   // register decode
-  assign algo_index = reg_addr_i[2+:AlgoIndexWidth];
+  assign algo_index = reg_addr_i[ApbByteWidth+:AlgoIndexWidth];
 
   always_comb begin
     reg_sel = RegNone;
-    if (reg_addr_i[1:0] == 2'b00) begin
+    if (reg_addr_i[ApbByteWidth-1:0] == '0) begin
       unique case (reg_addr_i)
         AddrWindow: reg_sel = RegWindow;
         AddrSeq: reg_sel = RegSeq;

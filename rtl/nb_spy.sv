@@ -6,46 +6,46 @@ module nb_spy
     parameter int unsigned DecisionDelay = 20,
     parameter int unsigned PlaybackDueDelay = 18
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // slot timing
-    input  logic                          running_i,
-    input  logic                          slot_start_i,
-    input  logic                          window_open_i,
+    input  logic                            running_i,
+    input  logic                            slot_start_i,
+    input  logic                            window_open_i,
     // commit engine
-    input  logic                          commit_done_i,
+    input  logic                            commit_done_i,
     // capture at the read
-    input  logic                          evt_read_i,
-    input  logic                          evt_valid_i,
-    input  payload_t                      evt_payload_i,
-    input  tag_t                          evt_tag_i,
+    input  logic                            event_read_i,
+    input  logic                            event_valid_i,
+    input  payload_t                        event_payload_i,
+    input  tag_t                            event_tag_i,
     // early decision, qualified by its valid bit
-    input  decision_t                     dec_i,
-    input  algo_vec_t                     due_i,
+    input  decision_t                       dec_i,
+    input  algo_vec_t                       due_i,
     // playback into nb_lnk
-    output logic                          pb_active_o,
-    output logic                          pb_valid_o,
-    output payload_t                      pb_payload_o,
-    output err_cause_t                    pb_cause_o,
-    output link_mask_t                    pb_link_err_o,
+    output logic                            replay_active_o,
+    output logic                            playback_valid_o,
+    output payload_t                        playback_payload_o,
+    output err_cause_t                      playback_cause_o,
+    output link_mask_t                      playback_link_err_o,
     // playback due vectors into nb_dec
-    output logic                          pb_due_valid_o,
-    output algo_vec_t                     pb_due_o,
-    output logic                          playing_o,
+    output logic                            playback_due_valid_o,
+    output algo_vec_t                       playback_due_o,
+    output logic                            playing_o,
     // registers
-    input  logic                          reg_req_i,
-    input  logic                          reg_write_i,
-    input  logic       [ApbAddrWidth-1:0] reg_addr_i,
-    input  logic       [ApbDataWidth-1:0] reg_wdata_i,
-    output logic       [ApbDataWidth-1:0] reg_rdata_o,
-    output logic                          reg_err_o,
-    output logic                          stopped_o,
-    output logic                          done_o,
+    input  logic                            reg_req_i,
+    input  logic                            reg_write_i,
+    input  logic       [  ApbAddrWidth-1:0] reg_addr_i,
+    input  logic       [  ApbDataWidth-1:0] reg_wdata_i,
+    output logic       [  ApbDataWidth-1:0] reg_rdata_o,
+    output logic                            reg_err_o,
+    output logic                            stopped_o,
+    output logic                            done_o,
     // readout stream
-    output logic       [            63:0] spy_tdata_o,
-    output logic                          spy_tlast_o,
-    output logic                          spy_tvalid_o,
-    input  logic                          spy_tready_i
+    output logic       [SpyStreamWidth-1:0] spy_tdata_o,
+    output logic                            spy_tlast_o,
+    output logic                            spy_tvalid_o,
+    input  logic                            spy_tready_i
 );
 
   // commands and settings
@@ -131,9 +131,9 @@ module nb_spy
       .stop_i          (stop_go),
       .stop_on_error_i (stop_on_error),
       .commit_done_i,
-      .evt_read_i,
-      .evt_valid_i,
-      .evt_tag_i,
+      .event_read_i,
+      .event_valid_i,
+      .event_tag_i,
       .dec_i,
       .due_i,
       .payload_load_o  (payload_load),
@@ -191,16 +191,16 @@ module nb_spy
       .payload_rdata_i (payload_rdata),
       .decision_rdata_i(decision_rdata),
       .done_o          (play_done),
-      .pb_valid_o,
-      .pb_payload_o,
-      .pb_cause_o,
-      .pb_link_err_o,
-      .pb_due_valid_o,
-      .pb_due_o
+      .playback_valid_o,
+      .playback_payload_o,
+      .playback_cause_o,
+      .playback_link_err_o,
+      .playback_due_valid_o,
+      .playback_due_o
   );
 
-  assign pb_active_o = playing;
-  assign playing_o   = playing;
+  assign replay_active_o = playing;
+  assign playing_o = playing;
 
   // interrupt causes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +233,7 @@ module nb_spy
   // enables, which follow a capture read. The address loads in every capture read cycle, a
   // superset of the payload writes.
   always_ff @(posedge clk_i) begin
-    payload_wdata_q <= evt_payload_i;
+    payload_wdata_q <= event_payload_i;
     if (payload_load) begin
       payload_addr_q <= payload_index[SpyMacroAddrWidth-1:0];
     end
@@ -312,8 +312,8 @@ module nb_spy
   `NB_ASSERT(payload_write_follows_capture, (payload_we_q != '0) == $past(payload_we))
   `NB_ASSERT(decision_write_follows_capture, (decision_we_q != '0) == $past(decision_we))
   `NB_ASSERT_NEVER(stopped_with_write, stopped && ring_write)
-  `NB_ASSERT_KNOWN(control_known, {pb_active_o, pb_valid_o, pb_due_valid_o, playing_o, stopped_o,
-                                   done_o, capturing, stopped, reading})
+  `NB_ASSERT_KNOWN(control_known, {replay_active_o, playback_valid_o, playback_due_valid_o,
+                                   playing_o, stopped_o, done_o, capturing, stopped, reading})
   `NB_ASSERT_KNOWN(write_enables_known, {payload_we_q, decision_we_q})
 
 endmodule

@@ -13,11 +13,11 @@ module nb_spy_capture
     input  logic                      stop_on_error_i,
     input  logic                      commit_done_i,
     // event at the read
-    input  logic                      evt_read_i,
-    input  logic                      evt_valid_i,
+    input  logic                      event_read_i,
+    input  logic                      event_valid_i,
     // only the playback bit, causes and link errors of the tag are used
     // verilator lint_off UNUSEDSIGNAL
-    input  tag_t                      evt_tag_i,
+    input  tag_t                      event_tag_i,
     // verilator lint_on UNUSEDSIGNAL
     // early decision, qualified by its valid bit
     // the spy stores no scores, and a captured decision is never a replayed one
@@ -75,8 +75,8 @@ module nb_spy_capture
   spy_info_t dec_info;
 
   // capture at the read
-  assign captured = read_mark_q && evt_valid_i && !evt_tag_i.playback;
-  assign error_stop = captured && stop_on_error_i && (evt_tag_i.cause != '0);
+  assign captured = read_mark_q && event_valid_i && !event_tag_i.playback;
+  assign error_stop = captured && stop_on_error_i && (event_tag_i.cause != '0);
   assign marks_empty = !read_mark_q && (mark_q == '0);
   assign dec_write = mark_q[MarkStages-1] && !arm_i;
 
@@ -138,7 +138,7 @@ module nb_spy_capture
       count_q     <= count_d;
       wr_index_q  <= wr_index_d;
       dec_index_q <= dec_index_d;
-      read_mark_q <= evt_read_i && (state_q == CaptureRun) && !arm_i;
+      read_mark_q <= event_read_i && (state_q == CaptureRun) && !arm_i;
       if (arm_i) begin
         mark_q <= '0;
       end else begin
@@ -162,7 +162,7 @@ module nb_spy_capture
 
   // causes and link errors ride beside the marks, qualified by them
   always_ff @(posedge clk_i) begin
-    carried_q <= {carried_q[MarkStages-2:0], carried_t'({evt_tag_i.cause, evt_tag_i.link_err})};
+    carried_q <= {carried_q[MarkStages-2:0], carried_t'({event_tag_i.cause, event_tag_i.link_err})};
   end
 
   // decision words
@@ -195,7 +195,7 @@ module nb_spy_capture
   // checks
   `NB_ASSERT(count_bound, count_q <= spy_count_t'(SpyEntries))
   `NB_ASSERT(decision_for_mark, mark_q[MarkStages-1] |-> dec_i.valid)
-  `NB_ASSERT(capture_is_live, captured |-> !evt_tag_i.playback && evt_valid_i)
+  `NB_ASSERT(capture_is_live, captured |-> !event_tag_i.playback && event_valid_i)
   `NB_ASSERT(capture_only_armed, captured |-> (state_q == CaptureRun) || (state_q == CaptureDrain))
   `NB_ASSERT(stopped_empty, state_q == CaptureStopped |-> marks_empty)
   `NB_ASSERT(drained_pulse, drained_q |-> state_q == CaptureStopped)

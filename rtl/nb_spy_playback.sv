@@ -26,13 +26,13 @@ module nb_spy_playback
     input  spy_words_rd_t   decision_rdata_i,
     output logic            done_o,
     // playback into nb_lnk
-    output logic            pb_valid_o,
-    output payload_t        pb_payload_o,
-    output err_cause_t      pb_cause_o,
-    output link_mask_t      pb_link_err_o,
+    output logic            playback_valid_o,
+    output payload_t        playback_payload_o,
+    output err_cause_t      playback_cause_o,
+    output link_mask_t      playback_link_err_o,
     // playback due vectors into nb_dec
-    output logic            pb_due_valid_o,
-    output algo_vec_t       pb_due_o
+    output logic            playback_due_valid_o,
+    output algo_vec_t       playback_due_o
 );
 
   localparam int unsigned DueSlots = 8;
@@ -44,20 +44,20 @@ module nb_spy_playback
 
   logic playing_q;
   logic playing_d;
-  logic pb_wait_q;
-  logic pb_wait_d;
-  spy_index_t pb_index;
-  spy_count_t pb_left;
+  logic playback_wait_q;
+  logic playback_wait_d;
+  spy_index_t playback_index;
+  spy_count_t playback_left;
   phase_t slot_phase_q;
   phase_t slot_phase_d;
-  logic pb_read_d;
-  logic pb_read_q;
-  logic pb_data_q;
-  logic pb_half_q;
+  logic playback_read_d;
+  logic playback_read_q;
+  logic playback_data_q;
+  logic playback_half_q;
   logic present;
   // the replayed entry takes only its causes and link errors from the third word
   // verilator lint_off UNUSEDSIGNAL
-  spy_info_t pb_info;
+  spy_info_t playback_info;
   // verilator lint_on UNUSEDSIGNAL
   logic play_done;
   logic play_end;
@@ -68,8 +68,8 @@ module nb_spy_playback
   logic [DuePtrWidth:0] due_count_q;
 
   // the entry is read in the last cycle of a slot and handed over at the next read
-  assign present   = pb_data_q && playing_q && slot_start_i && !window_open_i;
-  assign play_done = present && (pb_left == spy_count_t'(1));
+  assign present   = playback_data_q && playing_q && slot_start_i && !window_open_i;
+  assign play_done = present && (playback_left == spy_count_t'(1));
 
   // a stop command or the end of the run cuts the playback short
   assign play_end  = playing_q && (play_done || stop_i || !running_i);
@@ -84,19 +84,19 @@ module nb_spy_playback
       .len_i,
       .step_i  (present),
       .cancel_i(play_end),
-      .index_o (pb_index),
-      .left_o  (pb_left)
+      .index_o (playback_index),
+      .left_o  (playback_left)
   );
 
   always_comb begin
     playing_d = playing_q;
-    pb_wait_d = pb_wait_q;
+    playback_wait_d = playback_wait_q;
     if (play_i) begin
       playing_d = 1'b1;
-      pb_wait_d = 1'b1;
+      playback_wait_d = 1'b1;
     end else begin
       if (slot_start_i) begin
-        pb_wait_d = 1'b0;
+        playback_wait_d = 1'b0;
       end
       if (play_end) begin
         playing_d = 1'b0;
@@ -109,41 +109,41 @@ module nb_spy_playback
   // The read strobe is registered because it drives the macro enables. It is decided one cycle
   // ahead, so it sees running_i one cycle early, which changes nothing because the run starts
   // and the slots restart together.
-  assign pb_read_d = playing_d && !pb_wait_d && running_i
+  assign playback_read_d = playing_d && !playback_wait_d && running_i
       && (slot_phase_d == phase_t'(SlotCycles - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       playing_q    <= 1'b0;
-      pb_wait_q    <= 1'b0;
+      playback_wait_q    <= 1'b0;
       slot_phase_q <= '0;
-      pb_read_q    <= 1'b0;
-      pb_data_q    <= 1'b0;
-      pb_half_q    <= 1'b0;
+      playback_read_q    <= 1'b0;
+      playback_data_q    <= 1'b0;
+      playback_half_q    <= 1'b0;
     end else begin
       playing_q    <= playing_d;
-      pb_wait_q    <= pb_wait_d;
+      playback_wait_q    <= playback_wait_d;
       slot_phase_q <= slot_phase_d;
-      pb_read_q    <= pb_read_d;
-      pb_data_q    <= pb_read_q;
-      pb_half_q    <= pb_index[SpyIndexWidth-1];
+      playback_read_q    <= playback_read_d;
+      playback_data_q    <= playback_read_q;
+      playback_half_q    <= playback_index[SpyIndexWidth-1];
     end
   end
 
   assign playing_o = playing_q;
-  assign index_o = pb_index;
-  assign read_o = pb_read_q;
+  assign index_o = playback_index;
+  assign read_o = playback_read_q;
   assign done_o = play_end;
-  assign pb_valid_o = present;
+  assign playback_valid_o = present;
 
   // entry to nb_lnk
-  assign pb_info = spy_info_t'(decision_rdata_i[SpyWordInfo][pb_half_q]);
-  assign pb_cause_o = pb_info.cause;
-  assign pb_link_err_o = pb_info.link_err;
+  assign playback_info = spy_info_t'(decision_rdata_i[SpyWordInfo][playback_half_q]);
+  assign playback_cause_o = playback_info.cause;
+  assign playback_link_err_o = playback_info.link_err;
 
   always_comb begin
     for (int unsigned b = 0; b < SpyBanks; b++) begin
-      pb_payload_o[b*SpyBankWidth+:SpyBankWidth] = payload_rdata_i[b][pb_half_q];
+      playback_payload_o[b*SpyBankWidth+:SpyBankWidth] = payload_rdata_i[b][playback_half_q];
     end
   end
 
@@ -159,37 +159,40 @@ module nb_spy_playback
       if (present) begin
         due_wr_ptr_q <= due_wr_ptr_q + 1'b1;
       end
-      if (pb_due_valid_o) begin
+      if (playback_due_valid_o) begin
         due_rd_ptr_q <= due_rd_ptr_q + 1'b1;
       end
-      due_count_q <= due_count_q + (DuePtrWidth + 1)'(present) - (DuePtrWidth + 1)'(pb_due_valid_o);
+      due_count_q <= due_count_q + (DuePtrWidth + 1)'(present) - (DuePtrWidth + 1)'(playback_due_valid_o);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (present) begin
-      due_fifo_q[due_wr_ptr_q] <= decision_rdata_i[SpyWordDue][pb_half_q];
+      due_fifo_q[due_wr_ptr_q] <= decision_rdata_i[SpyWordDue][playback_half_q];
     end
   end
 
-  assign pb_due_valid_o = due_line_q[PlaybackDueDelay-1];
-  assign pb_due_o = due_fifo_q[due_rd_ptr_q];
+  assign playback_due_valid_o = due_line_q[PlaybackDueDelay-1];
+  assign playback_due_o = due_fifo_q[due_rd_ptr_q];
 
   // checks
-  `NB_ASSERT(present_in_slot, pb_valid_o |-> playing_q && slot_start_i && !window_open_i && $past
-                              (pb_read_q))
-  `NB_ASSERT(read_in_last_phase,
-             pb_read_q |-> playing_q && !pb_wait_q && (slot_phase_q == phase_t'(SlotCycles - 1)))
+  `NB_ASSERT(present_in_slot,
+             playback_valid_o |-> playing_q && slot_start_i && !window_open_i && $past
+             (playback_read_q))
+  `NB_ASSERT(
+      read_in_last_phase,
+      playback_read_q |-> playing_q && !playback_wait_q && (slot_phase_q == phase_t'(SlotCycles - 1)))
   `NB_ASSERT(due_fifo_bound, due_count_q <= (DuePtrWidth + 1)'(DueSlots))
-  `NB_ASSERT(due_pop_non_empty, pb_due_valid_o |-> due_count_q != '0)
+  `NB_ASSERT(due_pop_non_empty, playback_due_valid_o |-> due_count_q != '0)
   `NB_ASSERT(due_count_matches, due_count_q == (DuePtrWidth + 1)'($countones(due_line_q)))
-  `NB_ASSERT(playing_has_entries, playing_q == (pb_left != '0))
+  `NB_ASSERT(playing_has_entries, playing_q == (playback_left != '0))
   `NB_ASSERT(play_ends_with_run, playing_q && !running_i |=> !playing_q)
   `NB_ASSERT(play_ends_on_stop, playing_q && stop_i |=> !playing_q)
-  `NB_ASSERT_KNOWN(state_known, {playing_q, pb_wait_q, pb_read_q, pb_data_q, slot_phase_q,
-                                 due_line_q})
-  `NB_ASSERT(playback_known, pb_valid_o |-> !$isunknown({pb_payload_o, pb_cause_o, pb_link_err_o}))
-  `NB_ASSERT(due_known, pb_due_valid_o |-> !$isunknown(pb_due_o))
-  `NB_COVER(cover_skip, pb_data_q && playing_q && slot_start_i && window_open_i)
+  `NB_ASSERT_KNOWN(state_known, {playing_q, playback_wait_q, playback_read_q, playback_data_q,
+                                 slot_phase_q, due_line_q})
+  `NB_ASSERT(playback_known, playback_valid_o |-> !$isunknown
+                             ({playback_payload_o, playback_cause_o, playback_link_err_o}))
+  `NB_ASSERT(due_known, playback_due_valid_o |-> !$isunknown(playback_due_o))
+  `NB_COVER(cover_skip, playback_data_q && playing_q && slot_start_i && window_open_i)
 
 endmodule

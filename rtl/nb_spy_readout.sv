@@ -3,27 +3,27 @@
 module nb_spy_readout
   import nb_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // command and range
-    input  logic                           read_i,
-    input  spy_index_t                     first_i,
-    input  spy_index_t                     start_i,
-    input  spy_count_t                     len_i,
-    input  spy_count_t                     count_i,
+    input  logic                                 read_i,
+    input  spy_index_t                           first_i,
+    input  spy_index_t                           start_i,
+    input  spy_count_t                           len_i,
+    input  spy_count_t                           count_i,
     // ring reads
-    output logic                           reading_o,
-    output spy_index_t                     index_o,
-    output logic            [SpyBanks-1:0] payload_read_o,
-    output logic                           decision_read_o,
-    input  spy_payload_rd_t                payload_rdata_i,
-    input  spy_words_rd_t                  decision_rdata_i,
-    output logic                           done_o,
+    output logic                                 reading_o,
+    output spy_index_t                           index_o,
+    output logic            [      SpyBanks-1:0] payload_read_o,
+    output logic                                 decision_read_o,
+    input  spy_payload_rd_t                      payload_rdata_i,
+    input  spy_words_rd_t                        decision_rdata_i,
+    output logic                                 done_o,
     // readout stream
-    output logic            [        63:0] spy_tdata_o,
-    output logic                           spy_tlast_o,
-    output logic                           spy_tvalid_o,
-    input  logic                           spy_tready_i
+    output logic            [SpyStreamWidth-1:0] spy_tdata_o,
+    output logic                                 spy_tlast_o,
+    output logic                                 spy_tvalid_o,
+    input  logic                                 spy_tready_i
 );
 
   localparam int unsigned StreamBeatWidth = 64;

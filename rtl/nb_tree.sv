@@ -10,9 +10,9 @@ module nb_tree
     input  logic                          rst_ni,
     input  logic         [NumEngines-1:0] engine_rst_ni,
     input  logic                          test_mode_i,
-    input  logic                          fv_valid_i,
-    input  feature_vec_t                  fv_i,
-    input  tag_t                          fv_tag_i,
+    input  logic                          features_valid_i,
+    input  feature_vec_t                  features_i,
+    input  tag_t                          features_tag_i,
     input  model_wr_t                     model_wr_i,
     output logic                          leaf_valid_o,
     output phase_t                        leaf_phase_o,
@@ -84,19 +84,19 @@ module nb_tree
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     nb_tree_engine u_engine (
         .clk_i,
-        .rst_ni       (engine_rst_ni[e]),
+        .rst_ni         (engine_rst_ni[e]),
         .test_mode_i,
-        .fv_valid_i,
-        .fv_bank_i    (fv_tag_i.bank),
-        .fv_i,
-        .row_data_i   (row_data_q),
-        .row_low_en_i (low_en_q[e]),
-        .row_high_en_i(high_en_q[e]),
-        .leaf_valid_o (engine_valid[e]),
-        .leaf_phase_o (engine_phase[e]),
-        .leaf_bank_o  (engine_bank[e]),
-        .leaf_o       (leaf_o[e]),
-        .class_o      (leaf_class_o[e])
+        .features_valid_i,
+        .features_bank_i(features_tag_i.bank),
+        .features_i,
+        .row_data_i     (row_data_q),
+        .row_low_en_i   (low_en_q[e]),
+        .row_high_en_i  (high_en_q[e]),
+        .leaf_valid_o   (engine_valid[e]),
+        .leaf_phase_o   (engine_phase[e]),
+        .leaf_bank_o    (engine_bank[e]),
+        .leaf_o         (leaf_o[e]),
+        .class_o        (leaf_class_o[e])
     );
   end
 
@@ -108,12 +108,12 @@ module nb_tree
   fold_stage_t             first_stage_d;
   tag_t                    first_tag_d;
 
-  assign first_stage_d.valid = fv_valid_i | (stage_q[0].valid & (stage_q[0].phase != LastPhase));
-  assign first_stage_d.phase = fv_valid_i ? '0 : stage_q[0].phase + phase_t'(1);
-  assign first_stage_d.bank  = fv_valid_i ? fv_tag_i.bank : stage_q[0].bank;
+  assign first_stage_d.valid = features_valid_i | (stage_q[0].valid & (stage_q[0].phase != LastPhase));
+  assign first_stage_d.phase = features_valid_i ? '0 : stage_q[0].phase + phase_t'(1);
+  assign first_stage_d.bank = features_valid_i ? features_tag_i.bank : stage_q[0].bank;
 
   always_comb begin
-    first_tag_d      = fv_valid_i ? fv_tag_i : stage_tag_q[0];
+    first_tag_d      = features_valid_i ? features_tag_i : stage_tag_q[0];
     first_tag_d.bank = '0;
   end
 
@@ -161,27 +161,29 @@ module nb_tree
 
   `NB_ASSERT_INIT(trees_fold_evenly, NumTrees % SlotCycles == 0 && NumEngines >= 1)
   `NB_ASSERT_INIT(trees_fit_model, NumTrees <= ShadowTreeRows / 2)
-  `NB_ASSERT_KNOWN(fv_valid_known, fv_valid_i)
-  `NB_ASSERT(fv_known, fv_valid_i |-> !$isunknown({fv_i, fv_tag_i}))
+  `NB_ASSERT_KNOWN(features_valid_known, features_valid_i)
+  `NB_ASSERT(features_known, features_valid_i |-> !$isunknown({features_i, features_tag_i}))
   `NB_ASSERT_KNOWN(leaf_valid_known, leaf_valid_o)
   `NB_ASSERT(leaf_control_known, leaf_valid_o |-> !$isunknown({leaf_phase_o, leaf_tag_o}))
   `NB_ASSERT_NEVER(event_while_busy,
-                   fv_valid_i && stage_q[0].valid && stage_q[0].phase != LastPhase)
+                   features_valid_i && stage_q[0].valid && stage_q[0].phase != LastPhase)
   `NB_ASSERT(tag_held, leaf_valid_o && leaf_phase_o != '0 |-> $stable(leaf_tag_o))
 
   // every event leaves as one leaf cycle per phase, in order, with its own tag
   `NB_ASSERT(
       event_leaves_folded,
-      fv_valid_i |-> ##Depth leaf_valid_o && leaf_phase_o == phase_t'(0) ##1 leaf_valid_o && leaf_phase_o == phase_t'(1) ##1 leaf_valid_o && leaf_phase_o == phase_t'(2) ##1 leaf_valid_o && leaf_phase_o == LastPhase)
-  `NB_ASSERT(event_keeps_tag, fv_valid_i |-> ##Depth leaf_tag_o == $past(fv_tag_i, Depth))
-  `NB_ASSERT(fold_starts_from_event, leaf_first |-> $past(fv_valid_i, Depth))
+      features_valid_i |-> ##Depth leaf_valid_o && leaf_phase_o == phase_t'(0) ##1 leaf_valid_o && leaf_phase_o == phase_t'(1) ##1 leaf_valid_o && leaf_phase_o == phase_t'(2) ##1 leaf_valid_o && leaf_phase_o == LastPhase)
+  `NB_ASSERT(event_keeps_tag, features_valid_i |-> ##Depth leaf_tag_o == $past
+                              (features_tag_i, Depth))
+  `NB_ASSERT(fold_starts_from_event, leaf_first |-> $past(features_valid_i, Depth))
   `NB_ASSERT(fold_without_gaps, leaf_valid_o && leaf_phase_o != '0 |-> $past(leaf_valid_o)
                                 && leaf_phase_o == $past(leaf_phase_o) + phase_t'(1))
 
   `NB_ASSERT(engines_agree_valid, engine_valid == {NumEngines{leaf_valid_o}})
   `NB_ASSERT(engines_agree_phase, !leaf_valid_o || engine_phase == {NumEngines{leaf_phase_o}})
   `NB_ASSERT(engines_agree_bank, !leaf_valid_o || engine_bank == {NumEngines{leaf_tag_o.bank}})
-  `NB_ASSERT(fv_bank_is_epoch, fv_valid_i |-> fv_tag_i.bank == fv_tag_i.epoch[0])
+  `NB_ASSERT(features_bank_is_epoch,
+             features_valid_i |-> features_tag_i.bank == features_tag_i.epoch[0])
   `NB_ASSERT(leaf_bank_is_epoch, leaf_valid_o |-> leaf_tag_o.bank == leaf_tag_o.epoch[0])
   `NB_ASSERT_KNOWN(model_wr_valid_known, model_wr_i.valid)
   `NB_ASSERT(model_wr_row_known, model_wr_i.valid |-> !$isunknown(model_wr_i.row))

@@ -53,7 +53,7 @@ module tb_csr
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear;
 
   // status in
-  logic running = 0, restart = 0, restart_scheduled = 0, evt_read = 0, event_error = 0;
+  logic running = 0, restart = 0, restart_scheduled = 0, event_read = 0, event_error = 0;
   logic link_error = 0;
   crossing_t crossing = '0;
   logic [31:0] orbit = '0;
@@ -65,10 +65,10 @@ module tb_csr
   logic [NumLinks-1:0][15:0] link_errors = '0;
 
   // model store
-  logic shd_req, shd_write, shd_ack, shd_err;
-  row_addr_t shd_row;
-  logic [3:0] shd_word;
-  logic [31:0] shd_wdata, shd_rdata;
+  logic shadow_req, shadow_write_req, shadow_ack, shadow_err;
+  row_addr_t shadow_row;
+  logic [3:0] shadow_word;
+  logic [31:0] shadow_wdata, shadow_rdata;
   logic window_open = 0;
   logic [WindowLeftWidth-1:0] window_left = '0;
   model_wr_t model_wr;
@@ -154,20 +154,20 @@ module tb_csr
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
       .sine_rdata_i       (sine_rdata),
-      .shd_req_o          (shd_req),
-      .shd_write_o        (shd_write),
-      .shd_row_o          (shd_row),
-      .shd_word_o         (shd_word),
-      .shd_wdata_o        (shd_wdata),
-      .shd_ack_i          (shd_ack),
-      .shd_err_i          (shd_err),
-      .shd_rdata_i        (shd_rdata),
+      .shadow_req_o          (shadow_req),
+      .shadow_write_o        (shadow_write_req),
+      .shadow_row_o          (shadow_row),
+      .shadow_word_o         (shadow_word),
+      .shadow_wdata_o        (shadow_wdata),
+      .shadow_ack_i          (shadow_ack),
+      .shadow_err_i          (shadow_err),
+      .shadow_rdata_i        (shadow_rdata),
       .running_i          (running),
       .crossing_i         (crossing),
       .orbit_i            (orbit),
       .restart_i          (restart),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (evt_read),
+      .event_read_i         (event_read),
       .event_error_i      (event_error),
       .link_status_i      (link_status),
       .link_errors_i      (link_errors),
@@ -216,14 +216,14 @@ module tb_csr
   ) u_mdl (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .shd_req_i          (shd_req),
-      .shd_write_i        (shd_write),
-      .shd_row_i          (shd_row),
-      .shd_word_i         (shd_word),
-      .shd_wdata_i        (shd_wdata),
-      .shd_ack_o          (shd_ack),
-      .shd_err_o          (shd_err),
-      .shd_rdata_o        (shd_rdata),
+      .shadow_req_i          (shadow_req),
+      .shadow_write_i        (shadow_write_req),
+      .shadow_row_i          (shadow_row),
+      .shadow_word_i         (shadow_word),
+      .shadow_wdata_i        (shadow_wdata),
+      .shadow_ack_o          (shadow_ack),
+      .shadow_err_o          (shadow_err),
+      .shadow_rdata_o        (shadow_rdata),
       .commit_req_i       (commit_req),
       .enable_i           (1'b1),
       .window_open_i      (window_open),
@@ -757,7 +757,7 @@ module tb_csr
     rd('h048, 1);
     rd('h00C, 32'h108);
     // counters
-    repeat (5) pulse(evt_read);
+    repeat (5) pulse(event_read);
     pulse(event_error);
     rd('h050, 5);
     rd('h054, 2);
@@ -972,19 +972,19 @@ module tb_csr
       apb('h040, 0, 0, 0, rdata, err);
       begin
         link_error = 1;
-        evt_read   = 1;
+        event_read   = 1;
         tick();
         link_error = 0;
-        evt_read   = 0;
+        event_read   = 0;
       end
     join
     check(rdata == 32'h4 && !err, $sformatf("INT_CAUSE 0x%08x, setup-phase cause expected", rdata));
     fork
       apb('h050, 0, 0, 0, rdata, err);
       begin
-        evt_read = 1;
+        event_read = 1;
         tick();
-        evt_read = 0;
+        event_read = 0;
       end
     join
     check(rdata == 2 && !err, $sformatf("EVENT_COUNT %0d, 2 expected", rdata));

@@ -35,8 +35,8 @@ module tb_dec;
   algo_vec_t                                         due;
   algo_vec_t                                         raw;
   algo_vec_t                                         pass;
-  logic                                              pb_due_valid;
-  algo_vec_t                                         pb_due;
+  logic                                              playback_due_valid;
+  algo_vec_t                                         playback_due;
   decision_t                                         dec;
 
   nb_dec u_dut (
@@ -54,8 +54,8 @@ module tb_dec;
       .default_word_i  (default_word),
       .default_accept_i(default_accept),
       .out_delay_i     (out_delay),
-      .pb_due_valid_i  (pb_due_valid),
-      .pb_due_i        (pb_due),
+      .playback_due_valid_i  (playback_due_valid),
+      .playback_due_i        (playback_due),
       .early_o         (early),
       .due_o           (due),
       .raw_o           (raw),
@@ -353,10 +353,10 @@ module tb_dec;
       score_valid = 1'b1;
       score = value;
       score_tag = tag;
-      pb_due_valid = tag.playback;
-      pb_due = live_due;
+      playback_due_valid = tag.playback;
+      playback_due = live_due;
       @(negedge clk);
-      pb_due_valid = 1'b0;
+      playback_due_valid = 1'b0;
     endtask
 
     // counters of the dut against the model's, read when no event is in flight

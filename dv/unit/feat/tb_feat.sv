@@ -35,9 +35,9 @@ module tb_feat;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  logic evt_valid = 1'b0;
-  payload_t evt_payload = '0;
-  tag_t evt_tag = '0;
+  logic event_valid = 1'b0;
+  payload_t event_payload = '0;
+  tag_t event_tag = '0;
   pt_t ht_threshold = '0;
   logic [Dr2ShiftWidth-1:0] dr2_shift = '0;
   logic sine_we = 1'b0;
@@ -95,9 +95,9 @@ module tb_feat;
   ) u_obj (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .evt_valid_i   (evt_valid),
-      .evt_payload_i (evt_payload),
-      .evt_tag_i     (evt_tag),
+      .event_valid_i   (event_valid),
+      .event_payload_i (event_payload),
+      .event_tag_i     (event_tag),
       .ht_threshold_i(ht_threshold),
       .dr2_shift_i   (dr2_shift),
       .sine_we_i     (sine_we),
@@ -106,9 +106,9 @@ module tb_feat;
       .sine_read_i   (sine_read),
       .sine_raddr_i  (sine_raddr),
       .sine_rdata_o  (obj_sine_rdata),
-      .fv_valid_o    (obj_fv_valid),
-      .fv_o          (obj_fv),
-      .fv_tag_o      (obj_fv_tag)
+      .features_valid_o    (obj_fv_valid),
+      .features_o          (obj_fv),
+      .features_tag_o      (obj_fv_tag)
   );
 
   // the tower build has no object feature registers, so its ports are tied off as in the core
@@ -117,9 +117,9 @@ module tb_feat;
   ) u_twr (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .evt_valid_i   (twr_valid),
-      .evt_payload_i (twr_payload),
-      .evt_tag_i     (twr_tag),
+      .event_valid_i   (twr_valid),
+      .event_payload_i (twr_payload),
+      .event_tag_i     (twr_tag),
       .ht_threshold_i('0),
       .dr2_shift_i   ('0),
       .sine_we_i     (1'b0),
@@ -128,9 +128,9 @@ module tb_feat;
       .sine_read_i   (1'b0),
       .sine_raddr_i  ('0),
       .sine_rdata_o  (twr_sine_rdata),
-      .fv_valid_o    (twr_fv_valid),
-      .fv_o          (twr_fv),
-      .fv_tag_o      (twr_fv_tag)
+      .features_valid_o    (twr_fv_valid),
+      .features_o          (twr_fv),
+      .features_tag_o      (twr_fv_tag)
   );
 
   // xorshift64, fixed seeds
@@ -201,7 +201,7 @@ module tb_feat;
   // driver, every call starts one cycle at the falling edge
   task automatic next_cycle();
     @(negedge clk);
-    evt_valid  = 1'b0;
+    event_valid  = 1'b0;
     sine_we    = 1'b0;
     twr_valid  = 1'b0;
     twr_expect_valid = 1'b0;
@@ -260,16 +260,16 @@ module tb_feat;
     expect_t entry;
     bit [1023:0] features;
     nbm_features(payload, features);
-    evt_valid       = 1'b1;
-    evt_payload     = payload;
-    evt_tag         = random_tag();
+    event_valid       = 1'b1;
+    event_payload     = payload;
+    event_tag         = random_tag();
     entry.due       = cycle + LatFeatObj;
     entry.index     = sent;
     entry.payload   = payload;
     entry.threshold = ht_threshold;
     entry.shift     = dr2_shift;
     entry.features  = feature_vec_t'(features);
-    entry.tag       = evt_tag;
+    entry.tag       = event_tag;
     count_corners(entry.features);
     expected.push_back(entry);
     sent++;
@@ -320,7 +320,7 @@ module tb_feat;
         head = expected.pop_front();
         checks++;
         if (obj_fv_valid !== 1'b1) begin
-          fail($sformatf("event %0d: fv_valid low at its cycle", head.index));
+          fail($sformatf("event %0d: features_valid low at its cycle", head.index));
           bad = 1'b1;
         end
         checks++;
@@ -353,7 +353,7 @@ module tb_feat;
       end else begin
         checks++;
         if (obj_fv_valid !== 1'b0)
-          fail($sformatf("fv_valid high with no event due, cycle %0d", cycle));
+          fail($sformatf("features_valid high with no event due, cycle %0d", cycle));
       end
     end
   end
@@ -362,7 +362,7 @@ module tb_feat;
   always @(posedge clk) begin
     if (rst_n) begin
       checks++;
-      if (twr_fv_valid !== twr_expect_valid) fail("tower fv_valid differs from its input");
+      if (twr_fv_valid !== twr_expect_valid) fail("tower features_valid differs from its input");
       if (twr_expect_valid) begin
         checks++;
         if (twr_fv !== twr_expect_fv || twr_fv_tag !== twr_expect_tag) begin
@@ -828,7 +828,7 @@ module tb_feat;
     repeat (4) begin
       next_cycle();
       checks++;
-      if (obj_fv_valid !== 1'b0) fail("fv_valid high in reset");
+      if (obj_fv_valid !== 1'b0) fail("features_valid high in reset");
     end
     expected.delete();
     // registers return to their reset values, the table reads 0
@@ -836,7 +836,7 @@ module tb_feat;
     ht_threshold = '0;
     @(negedge clk);
     rst_n = 1'b1;
-    evt_valid = 1'b0;
+    event_valid = 1'b0;
     sine_we = 1'b0;
     // an event and a table write in the first cycle after reset, the write to an entry that the
     // event does not read

@@ -41,21 +41,21 @@ module tb_lnk;
   logic         [       SlotTable-1:0]                     slot_valid;
   crossing_t    [       SlotTable-1:0]                     slot_crossing;
 
-  logic                                                    evt_valid;
-  payload_t                                                evt_payload;
-  tag_t                                                    evt_tag;
-  logic                                                    evt_read;
+  logic                                                    event_valid;
+  payload_t                                                event_payload;
+  tag_t                                                    event_tag;
+  logic                                                    event_read;
   link_status_t [        NumLinks-1:0]                     status;
   logic         [        NumLinks-1:0][LinkStickyBits-1:0] status_clear = '0;
   logic         [        NumLinks-1:0][LinkCountWidth-1:0] err_count;
   logic                                                    link_error;
   logic                                                    event_error;
-  logic                                                    evt_live;
-  logic                                                    pb_active = 1'b0;
-  logic                                                    pb_valid = 1'b0;
-  payload_t                                                pb_payload = '0;
-  err_cause_t                                              pb_cause = '0;
-  link_mask_t                                              pb_link_err = '0;
+  logic                                                    event_live;
+  logic                                                    replay_active = 1'b0;
+  logic                                                    playback_valid = 1'b0;
+  payload_t                                                playback_payload = '0;
+  err_cause_t                                              playback_cause = '0;
+  link_mask_t                                              playback_link_err = '0;
 
   always #5 clk = !clk;
 
@@ -111,16 +111,16 @@ module tb_lnk;
       .slot_crossing_i(slot_crossing),
       .orbit_lsb_i    (orbit[OrbitLsbWidth-1:0]),
       .window_open_i  (window_open),
-      .pb_active_i    (pb_active),
-      .pb_valid_i     (pb_valid),
-      .pb_payload_i   (pb_payload),
-      .pb_cause_i     (pb_cause),
-      .pb_link_err_i  (pb_link_err),
-      .evt_valid_o    (evt_valid),
-      .evt_payload_o  (evt_payload),
-      .evt_tag_o      (evt_tag),
-      .evt_read_o     (evt_read),
-      .evt_live_o     (evt_live),
+      .replay_active_i    (replay_active),
+      .playback_valid_i     (playback_valid),
+      .playback_payload_i   (playback_payload),
+      .playback_cause_i     (playback_cause),
+      .playback_link_err_i  (playback_link_err),
+      .event_valid_o    (event_valid),
+      .event_payload_o  (event_payload),
+      .event_tag_o      (event_tag),
+      .event_read_o     (event_read),
+      .event_live_o     (event_live),
       .status_o       (status),
       .status_clear_i (status_clear),
       .err_count_o    (err_count),
@@ -177,19 +177,19 @@ module tb_lnk;
     // event record
     if (mdl.events.exists(cur)) begin
       expected_t e = mdl.events[cur];
-      check_eq("evt_valid", evt_valid, 1);
-      if (evt_valid) begin
+      check_eq("event_valid", event_valid, 1);
+      if (event_valid) begin
         events_seen++;
-        check_eq("crossing", evt_tag.crossing, e.crossing);
-        check_eq("orbit_lsb", evt_tag.orbit_lsb, e.orbit_lsb);
-        check_eq("cause", evt_tag.cause, e.cause);
-        check_eq("link_err", evt_tag.link_err, e.link_err);
-        check_eq("epoch", evt_tag.epoch, e.epoch);
-        check_eq("bank", evt_tag.bank, e.epoch % 2);
-        check_eq("playback", evt_tag.playback, e.playback);
-        check_eq("tag valid", evt_tag.valid, 1);
+        check_eq("crossing", event_tag.crossing, e.crossing);
+        check_eq("orbit_lsb", event_tag.orbit_lsb, e.orbit_lsb);
+        check_eq("cause", event_tag.cause, e.cause);
+        check_eq("link_err", event_tag.link_err, e.link_err);
+        check_eq("epoch", event_tag.epoch, e.epoch);
+        check_eq("bank", event_tag.bank, e.epoch % 2);
+        check_eq("playback", event_tag.playback, e.playback);
+        check_eq("tag valid", event_tag.valid, 1);
         checks++;
-        if (evt_payload !== e.payload) begin
+        if (event_payload !== e.payload) begin
           fail($sformatf("payload of crossing %0d", e.crossing));
         end
         check_eq("event_error", event_error, !e.playback && (e.cause != 0));
@@ -198,7 +198,7 @@ module tb_lnk;
         mdl.events[cur].seen = 1'b1;
       end
     end else begin
-      check_eq("evt_valid", evt_valid, 0);
+      check_eq("event_valid", event_valid, 0);
       check_eq("event_error", event_error, 0);
     end
     if (link_error) begin
@@ -256,16 +256,16 @@ module tb_lnk;
       if (seg.clear_at[l].exists(cur)) status_clear[l] = seg.clear_at[l][cur];
       else if (seg.clear_at[l].exists(cur - 1)) status_clear[l] = '0;
     end
-    pb_active = pb_active_plan.exists(cur);
-    pb_valid = pb_plan.exists(cur);
-    if (pb_valid) begin
-      pb_payload  = pb_plan[cur].payload;
-      pb_cause    = pb_plan[cur].cause;
-      pb_link_err = pb_plan[cur].link_err;
+    replay_active = pb_active_plan.exists(cur);
+    playback_valid = pb_plan.exists(cur);
+    if (playback_valid) begin
+      playback_payload  = pb_plan[cur].payload;
+      playback_cause    = pb_plan[cur].cause;
+      playback_link_err = pb_plan[cur].link_err;
     end else begin
-      pb_payload  = '0;
-      pb_cause    = '0;
-      pb_link_err = '0;
+      playback_payload  = '0;
+      playback_cause    = '0;
+      playback_link_err = '0;
     end
     for (int l = 0; l < NumLinks; l++) begin
       if (seg.beats[l].exists(cur)) begin
@@ -292,8 +292,8 @@ module tb_lnk;
     #1;
     // the read pulses depend on the playback inputs of this cycle, so they are checked after them
     if (rst_n) begin
-      check_eq("evt_read", evt_read, mdl.events.exists(cur + 1));
-      check_eq("evt_live", evt_live, mdl.events.exists(cur + 1) && !mdl.events[cur+1].playback);
+      check_eq("event_read", event_read, mdl.events.exists(cur + 1));
+      check_eq("event_live", event_live, mdl.events.exists(cur + 1) && !mdl.events[cur+1].playback);
     end
     // ready rises one cycle after reset ends
     checks++;
@@ -380,7 +380,7 @@ module tb_lnk;
     from_reset = 1'b1;
     repeat (cycles) begin
       step();
-      check_eq("no event in reset", evt_valid, 0);
+      check_eq("no event in reset", event_valid, 0);
       check_eq("not running in reset", running, 0);
     end
   endtask

@@ -19,14 +19,14 @@ module tb_mdl
   // initial state
   initial rst_n = 1'b0;
 
-  logic shd_req = 1'b0;
-  logic shd_write = 1'b0;
-  row_addr_t shd_row = '0;
-  logic [WordIndexWidth-1:0] shd_word = '0;
-  logic [ApbDataWidth-1:0] shd_wdata = '0;
-  logic shd_ack;
-  logic shd_err;
-  logic [ApbDataWidth-1:0] shd_rdata;
+  logic shadow_req = 1'b0;
+  logic shadow_write_req = 1'b0;
+  row_addr_t shadow_row = '0;
+  logic [WordIndexWidth-1:0] shadow_word = '0;
+  logic [ApbDataWidth-1:0] shadow_wdata = '0;
+  logic shadow_ack;
+  logic shadow_err;
+  logic [ApbDataWidth-1:0] shadow_rdata;
   logic commit_req = 1'b0;
   logic enable = 1'b1;
   logic window_open = 1'b0;
@@ -50,14 +50,14 @@ module tb_mdl
   ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .shd_req_i          (shd_req),
-      .shd_write_i        (shd_write),
-      .shd_row_i          (shd_row),
-      .shd_word_i         (shd_word),
-      .shd_wdata_i        (shd_wdata),
-      .shd_ack_o          (shd_ack),
-      .shd_err_o          (shd_err),
-      .shd_rdata_o        (shd_rdata),
+      .shadow_req_i          (shadow_req),
+      .shadow_write_i        (shadow_write_req),
+      .shadow_row_i          (shadow_row),
+      .shadow_word_i         (shadow_word),
+      .shadow_wdata_i        (shadow_wdata),
+      .shadow_ack_o          (shadow_ack),
+      .shadow_err_o          (shadow_err),
+      .shadow_rdata_o        (shadow_rdata),
       .commit_req_i       (commit_req),
       .enable_i           (enable),
       .window_open_i      (window_open),
@@ -211,11 +211,11 @@ module tb_mdl
       end
 
       // shadow read answer
-      check(shd_ack == (m_read_due || (shd_req && shd_write)), "shadow ack");
+      check(shadow_ack == (m_read_due || (shadow_req && shadow_write_req)), "shadow ack");
       if (m_read_due) begin
-        check(shd_err == m_read_err, $sformatf("read refusal %0b, expected %0b", shd_err, m_read_err
+        check(shadow_err == m_read_err, $sformatf("read refusal %0b, expected %0b", shadow_err, m_read_err
               ));
-        check(shd_rdata == (m_read_err ? 32'h0 : m_read_data), "read data");
+        check(shadow_rdata == (m_read_err ? 32'h0 : m_read_data), "read data");
       end
 
       pending_now = m_pending;
@@ -269,16 +269,16 @@ module tb_mdl
 
       // shadow access
       m_read_due = 0;
-      if (shd_req) begin
-        slot = row_slot(shd_row);
-        if (shd_write) begin
-          check(shd_err == ((slot < 0) || pending_now), $sformatf(
-                "write refusal %0b row %0d", shd_err, shd_row));
-          if (slot >= 0 && !pending_now) mirror[slot][shd_word] = shd_wdata;
+      if (shadow_req) begin
+        slot = row_slot(shadow_row);
+        if (shadow_write_req) begin
+          check(shadow_err == ((slot < 0) || pending_now), $sformatf(
+                "write refusal %0b row %0d", shadow_err, shadow_row));
+          if (slot >= 0 && !pending_now) mirror[slot][shadow_word] = shadow_wdata;
         end else begin
           m_read_due  = 1;
           m_read_err  = (slot < 0) || copying_now || start;
-          m_read_data = (slot < 0) ? 0 : mirror[slot][shd_word];
+          m_read_data = (slot < 0) ? 0 : mirror[slot][shadow_word];
         end
       end
 
@@ -293,30 +293,30 @@ module tb_mdl
 
   task automatic shadow_write(int unsigned row, int unsigned word, logic [31:0] data,
                               output bit err);
-    shd_req   = 1;
-    shd_write = 1;
-    shd_row   = row_addr_t'(row);
-    shd_word  = WordIndexWidth'(word);
-    shd_wdata = data;
+    shadow_req   = 1;
+    shadow_write_req = 1;
+    shadow_row   = row_addr_t'(row);
+    shadow_word  = WordIndexWidth'(word);
+    shadow_wdata = data;
     @(posedge clk);
-    err = shd_err;
+    err = shadow_err;
     @(negedge clk);
-    shd_req = 0;
+    shadow_req = 0;
   endtask
 
   // the address is set one cycle ahead of the request, as MODEL_ADDR is in the setup phase
   task automatic shadow_read(int unsigned row, int unsigned word, output logic [31:0] data,
                              output bit err);
-    shd_row  = row_addr_t'(row);
-    shd_word = WordIndexWidth'(word);
+    shadow_row  = row_addr_t'(row);
+    shadow_word = WordIndexWidth'(word);
     tick();
-    shd_req   = 1;
-    shd_write = 0;
+    shadow_req   = 1;
+    shadow_write_req = 0;
     @(negedge clk);
-    shd_req = 0;
+    shadow_req = 0;
     @(posedge clk);
-    err  = shd_err;
-    data = shd_rdata;
+    err  = shadow_err;
+    data = shadow_rdata;
     @(negedge clk);
   endtask
 
@@ -855,16 +855,16 @@ module tb_mdl
     shadow_read(TestRow, 4, data, err);
     check(!err && data == mirror[row_slot(TestRow)][4], "second read of one word");
     // a write to the word already fetched, with the address held through it
-    shd_row  = row_addr_t'(TestRow);
-    shd_word = 6;
+    shadow_row  = row_addr_t'(TestRow);
+    shadow_word = 6;
     tick(4);
     shadow_write(TestRow, 6, 32'h6666_7777, err);
     shadow_read(TestRow, 6, data, err);
     check(!err && data == 32'h6666_7777, "read of a fetched word after its write");
     // a write to another word between the fetch and the read
     shadow_write(0, 4, 32'h5555_6666, err);
-    shd_row  = row_addr_t'(TestRow);
-    shd_word = 4;
+    shadow_row  = row_addr_t'(TestRow);
+    shadow_word = 4;
     shadow_read(TestRow, 4, data, err);
     check(!err && data == mirror[row_slot(TestRow)][4], "read after a write elsewhere");
     // random accesses, each read two cycles after the access before it
@@ -896,15 +896,15 @@ module tb_mdl
     longint request_cycle;
     load_model(13);
     gap(40);
-    shd_req = 1;
-    shd_write = 1;
-    shd_row = 0;
-    shd_word = 7;
-    shd_wdata = 32'h7777_0001;
+    shadow_req = 1;
+    shadow_write_req = 1;
+    shadow_row = 0;
+    shadow_word = 7;
+    shadow_wdata = 32'h7777_0001;
     commit_req = 1;
     request_cycle = cycle + 1;
     tick();
-    shd_req = 0;
+    shadow_req = 0;
     commit_req = 0;
     window(320);
     gap(4);
@@ -935,24 +935,24 @@ module tb_mdl
           wait (copying);
           tick(3);
           if (k == 0) begin
-            shd_row  = row_addr_t'(TestRow);
-            shd_word = 5;
+            shadow_row  = row_addr_t'(TestRow);
+            shadow_word = 5;
           end
           wait (model_wr.valid && model_wr.row == row_addr_t'(TreeRows - 1));
           // the cycle of the last row
           @(negedge clk);
           if (k == 1) begin
-            shd_row  = row_addr_t'(TreeRows - 1);
-            shd_word = 9;
+            shadow_row  = row_addr_t'(TreeRows - 1);
+            shadow_word = 9;
           end
           @(negedge clk);
-          shd_req   = 1;
-          shd_write = 0;
+          shadow_req   = 1;
+          shadow_write_req = 0;
           check(done && !copying, "request in the cycle after the last row");
           @(negedge clk);
-          shd_req = 0;
-          check(shd_ack && !shd_err, "read after the copy accepted");
-          check(shd_rdata == mirror[row_slot(shd_row)][shd_word], "read after the copy");
+          shadow_req = 0;
+          check(shadow_ack && !shadow_err, "read after the copy accepted");
+          check(shadow_rdata == mirror[row_slot(shadow_row)][shadow_word], "read after the copy");
         end
       join
       gap(4);

@@ -51,7 +51,7 @@ module tb_resync;
 
   // nb_csr outputs that this bench does not look at
   // verilator lint_off UNUSEDSIGNAL
-  logic commit_req, default_accept, counter_clear, sine_we, shd_req, shd_write;
+  logic commit_req, default_accept, counter_clear, sine_we, shadow_req, shadow_write_req;
   logic mon_req, spy_req;
   logic [OutDelayWidth-1:0] out_delay;
   logic [NumLinks-1:0] link_en;
@@ -62,9 +62,9 @@ module tb_resync;
   logic [NumAlgos-1:0] prescale_clear;
   logic [SineIndexWidth-1:0] sine_addr;
   logic [SineWidth-1:0] sine_wdata;
-  row_addr_t shd_row;
-  logic [WordIndexWidth-1:0] shd_word;
-  logic [ApbDataWidth-1:0] shd_wdata;
+  row_addr_t shadow_row;
+  logic [WordIndexWidth-1:0] shadow_word;
+  logic [ApbDataWidth-1:0] shadow_wdata;
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -107,20 +107,20 @@ module tb_resync;
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
       .sine_rdata_i       ('0),
-      .shd_req_o          (shd_req),
-      .shd_write_o        (shd_write),
-      .shd_row_o          (shd_row),
-      .shd_word_o         (shd_word),
-      .shd_wdata_o        (shd_wdata),
-      .shd_ack_i          (1'b0),
-      .shd_err_i          (1'b0),
-      .shd_rdata_i        ('0),
+      .shadow_req_o          (shadow_req),
+      .shadow_write_o        (shadow_write_req),
+      .shadow_row_o          (shadow_row),
+      .shadow_word_o         (shadow_word),
+      .shadow_wdata_o        (shadow_wdata),
+      .shadow_ack_i          (1'b0),
+      .shadow_err_i          (1'b0),
+      .shadow_rdata_i        ('0),
       .running_i          (running),
       .crossing_i         (crossing),
       .orbit_i            (orbit),
       .restart_i          (restart),
       .restart_scheduled_i(restart_scheduled),
-      .evt_read_i         (1'b0),
+      .event_read_i         (1'b0),
       .event_error_i      (1'b0),
       .link_status_i      ('0),
       .link_errors_i      ('0),

@@ -17,20 +17,20 @@ module tb_spy;
   logic                          slot_start = 1'b0;
   logic                          window_open = 1'b0;
   logic                          commit_done = 1'b0;
-  logic                          evt_read = 1'b0;
-  logic                          evt_valid = 1'b0;
-  payload_t                      evt_payload = '0;
-  tag_t                          evt_tag = '0;
+  logic                          event_read = 1'b0;
+  logic                          event_valid = 1'b0;
+  payload_t                      event_payload = '0;
+  tag_t                          event_tag = '0;
   logic                          dec_valid = 1'b0;
   decision_t                     dec = '0;
   algo_vec_t                     due = '0;
-  logic                          pb_active;
-  logic                          pb_valid;
-  payload_t                      pb_payload;
-  err_cause_t                    pb_cause;
-  link_mask_t                    pb_link_err;
-  logic                          pb_due_valid;
-  algo_vec_t                     pb_due;
+  logic                          replay_active;
+  logic                          playback_valid;
+  payload_t                      playback_payload;
+  err_cause_t                    playback_cause;
+  link_mask_t                    playback_link_err;
+  logic                          playback_due_valid;
+  algo_vec_t                     playback_due;
   logic                          playing;
   logic                          reg_req = 1'b0;
   logic                          reg_write = 1'b0;
@@ -57,19 +57,19 @@ module tb_spy;
       .slot_start_i  (slot_start),
       .window_open_i (window_open),
       .commit_done_i (commit_done),
-      .evt_read_i    (evt_read),
-      .evt_valid_i   (evt_valid),
-      .evt_payload_i (evt_payload),
-      .evt_tag_i     (evt_tag),
+      .event_read_i    (event_read),
+      .event_valid_i   (event_valid),
+      .event_payload_i (event_payload),
+      .event_tag_i     (event_tag),
       .dec_i         (dec),
       .due_i         (due),
-      .pb_active_o   (pb_active),
-      .pb_valid_o    (pb_valid),
-      .pb_payload_o  (pb_payload),
-      .pb_cause_o    (pb_cause),
-      .pb_link_err_o (pb_link_err),
-      .pb_due_valid_o(pb_due_valid),
-      .pb_due_o      (pb_due),
+      .replay_active_o   (replay_active),
+      .playback_valid_o    (playback_valid),
+      .playback_payload_o  (playback_payload),
+      .playback_cause_o    (playback_cause),
+      .playback_link_err_o (playback_link_err),
+      .playback_due_valid_o(playback_due_valid),
+      .playback_due_o      (playback_due),
       .playing_o     (playing),
       .reg_req_i     (reg_req),
       .reg_write_i   (reg_write),
@@ -154,7 +154,7 @@ module tb_spy;
   int               pb_first = 0;
   int               pb_start = 0;
   int               pb_count = 0;
-  int               pb_left = 0;
+  int               playback_left = 0;
   int               pb_entries = 0;
   int               pb_skipped = 0;
   int               pb_cancels = 0;
@@ -223,19 +223,19 @@ module tb_spy;
     end
     window_open = running && in_window(crossing);
     commit_done = commit_at.exists(cur);
-    evt_read = 1'b0;
-    evt_valid = at_valid.exists(cur);
-    evt_payload = '0;
-    evt_tag = '0;
-    if (evt_valid) begin
+    event_read = 1'b0;
+    event_valid = at_valid.exists(cur);
+    event_payload = '0;
+    event_tag = '0;
+    if (event_valid) begin
       event_t e = at_valid[cur];
-      evt_payload = e.payload;
-      evt_tag.valid = 1'b1;
-      evt_tag.crossing = 12'(e.crossing);
-      evt_tag.cause = e.cause;
-      evt_tag.link_err = e.link_err;
-      evt_tag.playback = e.playback;
-      evt_tag.epoch = 8'(e.epoch);
+      event_payload = e.payload;
+      event_tag.valid = 1'b1;
+      event_tag.crossing = 12'(e.crossing);
+      event_tag.cause = e.cause;
+      event_tag.link_err = e.link_err;
+      event_tag.playback = e.playback;
+      event_tag.epoch = 8'(e.epoch);
     end
     dec_valid = at_decision.exists(cur);
     dec = '0;
@@ -272,19 +272,19 @@ module tb_spy;
     event_t e;
     bit replay;
     if (!slot_start) return;
-    replay = mdl.playing && pb_valid;
+    replay = mdl.playing && playback_valid;
     if (mdl.playing && !replay) return;
     if (!replay && (!live_traffic || window_open)) return;
     e = new_event(crossing);
     if (replay) begin
-      e.payload  = pb_payload;
-      e.cause    = pb_cause;
-      e.link_err = pb_link_err;
+      e.payload  = playback_payload;
+      e.cause    = playback_cause;
+      e.link_err = playback_link_err;
       e.playback = 1'b1;
     end else begin
       live_events++;
     end
-    evt_read = 1'b1;
+    event_read = 1'b1;
     at_valid[cur+1] = e;
     at_decision[cur+DecisionDelay] = e;
     mdl.read_event(e, cur, DecisionDelay);
@@ -330,27 +330,27 @@ module tb_spy;
 
   // playback outputs of cycle cur
   function automatic void check_playback();
-    check_eq("pb_active", pb_active, mdl.playing);
+    check_eq("replay_active", replay_active, mdl.playing);
     check_eq("playing", playing, mdl.playing);
     if (mdl.playing && slot_start) begin
       if (pb_skip_first) begin
         pb_skip_first = 1'b0;
-        check_eq("pb_valid in the first slot", pb_valid, 0);
+        check_eq("playback_valid in the first slot", playback_valid, 0);
       end else if (window_open) begin
         pb_skipped++;
-        check_eq("pb_valid in the window", pb_valid, 0);
+        check_eq("playback_valid in the window", playback_valid, 0);
       end else begin
         int index = ring_index(pb_first, pb_start, pb_count, pb_entries);
         event_t e = mdl.ring[index];
-        check_eq("pb_valid", pb_valid, 1);
+        check_eq("playback_valid", playback_valid, 1);
         checks++;
-        if (pb_payload !== e.payload) fail($sformatf("pb_payload of ring entry %0d", index));
-        check_eq("pb_cause", pb_cause, e.cause);
-        check_eq("pb_link_err", pb_link_err, e.link_err);
+        if (playback_payload !== e.payload) fail($sformatf("playback_payload of ring entry %0d", index));
+        check_eq("playback_cause", playback_cause, e.cause);
+        check_eq("playback_link_err", playback_link_err, e.link_err);
         due_at[cur+PlaybackDueDelay] = e.due;
         pb_entries++;
-        pb_left--;
-        if (pb_left == 0) begin
+        playback_left--;
+        if (playback_left == 0) begin
           mdl.playing = 1'b0;
           mdl.playing_end = cur;
           done_from = cur + 1;
@@ -358,13 +358,13 @@ module tb_spy;
         end
       end
     end else begin
-      check_eq("pb_valid outside a playback slot", pb_valid, 0);
+      check_eq("playback_valid outside a playback slot", playback_valid, 0);
     end
     // the end of the run ends a playback
     if (mdl.playing && !running) cancel_playback();
-    check_eq("pb_due_valid", pb_due_valid, due_at.exists(cur));
+    check_eq("playback_due_valid", playback_due_valid, due_at.exists(cur));
     if (due_at.exists(cur)) begin
-      check_eq("pb_due", pb_due, due_at[cur]);
+      check_eq("playback_due", playback_due, due_at[cur]);
       due_at.delete(cur);
     end
   endfunction
@@ -486,7 +486,7 @@ module tb_spy;
     pb_first = mdl.first;
     pb_start = mdl.start;
     pb_count = mdl.count;
-    pb_left = mdl.len;
+    playback_left = mdl.len;
     pb_entries = 0;
     pb_skipped = 0;
   endfunction

@@ -47,9 +47,9 @@ module tb_tree #(
   end
 
   // dut
-  logic                          fv_valid = 1'b0;
-  feature_vec_t                  fv = '0;
-  tag_t                          fv_tag = '0;
+  logic                          features_valid = 1'b0;
+  feature_vec_t                  feature_vector = '0;
+  tag_t                          features_tag = '0;
   model_wr_t                     model_wr = '0;
   logic                          leaf_valid;
   phase_t                        leaf_phase;
@@ -64,9 +64,9 @@ module tb_tree #(
       .rst_ni       (rst_n),
       .engine_rst_ni({NumEngines{rst_n}}),
       .test_mode_i  (1'b0),
-      .fv_valid_i   (fv_valid),
-      .fv_i         (fv),
-      .fv_tag_i     (fv_tag),
+      .features_valid_i   (features_valid),
+      .features_i         (feature_vector),
+      .features_tag_i     (features_tag),
       .model_wr_i   (model_wr),
       .leaf_valid_o (leaf_valid),
       .leaf_phase_o (leaf_phase),
@@ -234,9 +234,9 @@ module tb_tree #(
   // drivers change the inputs just after a rising edge, like flop outputs, then wait for the next
   task automatic event_idle(int unsigned count);
     repeat (count) begin
-      fv_valid <= 1'b0;
-      fv       <= feature_vec_t'({rand_row(), rand_row()});
-      fv_tag   <= tag_t'({rand64(), rand64()});
+      features_valid <= 1'b0;
+      feature_vector       <= feature_vec_t'({rand_row(), rand_row()});
+      features_tag   <= tag_t'({rand64(), rand64()});
       @(posedge clk);
     end
   endtask
@@ -325,9 +325,9 @@ module tb_tree #(
   endtask
 
   task automatic send_event(bank_t bank, feature_vec_t features, int unsigned gap);
-    fv_valid <= 1'b1;
-    fv       <= features;
-    fv_tag   <= make_tag(bank);
+    features_valid <= 1'b1;
+    feature_vector       <= features;
+    features_tag   <= make_tag(bank);
     @(posedge clk);
     event_idle(gap - 1);
   endtask
@@ -507,7 +507,7 @@ module tb_tree #(
           event_checks = 0;
         end
       end
-      if (fv_valid) expect_event(fv, fv_tag);
+      if (features_valid) expect_event(feature_vector, features_tag);
       count_mixed_cycle();
     end
   end
@@ -521,7 +521,7 @@ module tb_tree #(
   // asserted mid-cycle, released on an edge so that the caller drives the first cycle after it
   task automatic reset_pulse(int unsigned length);
     #2 rst_n = 1'b0;
-    fv_valid <= 1'b0;
+    features_valid <= 1'b0;
     model_wr <= '{valid: 1'b0, bank: '0, row: '0, data: '0};
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
@@ -645,7 +645,7 @@ module tb_tree #(
             end
           join_any
           disable fork;
-          fv_valid <= 1'b0;
+          features_valid <= 1'b0;
           // a model write and then an event right after reset
           write_model(bank_t'((k + 1) % 2), ModeRandom, 1'b1);
           burst(bank_t'((k + 1) % 2), ModeRandom, 10, 0);
