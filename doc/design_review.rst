@@ -27,8 +27,10 @@ refusals whose condition changes between setup and access, spy commands
 meeting a status change, ``test_mode_i`` changing while reset is asserted,
 or the release of units laid out separately.
 
-The last row is a fault of the link status clear found in the RTL after
-those reviews.
+The row on a link flag set again in the access cycle of its clear is a
+fault of the link status clear found in the RTL after those reviews. The
+five rows after it were found by directed tests placed on exact cycles and
+by the layout of ``nb_spy``.
 
 .. list-table::
    :header-rows: 1
@@ -117,8 +119,28 @@ those reviews.
    * - A ``MON_WINDOW`` write completing in the cycle a window starts had no stated outcome.
      - low
      - The specification states that the window starting in the access cycle takes the old length.
-     - no test places the write on that cycle (listed in the known issues)
+     - ``unit/mon:window_meet``
    * - A link flag already set is set again in the access cycle of the ``LINK_STATUS`` write that clears it. The flag stays set, but ``INT_CAUSE.LINK_ERROR`` does not rise, because the clear reached the link one cycle later and the flag did not count as new. Software that clears the flag and then the cause gets no interrupt for that error.
      - medium
      - ``nb_csr`` registers the clear in the setup phase and drives it in the access cycle, and the link unit applies the clear and the flags of that cycle together, so a flag set in the access cycle counts as set while clear. This replaces the held flags of the ``LINK_STATUS`` read row above.
-     - ``unit/lnk:status_clear_set``, ``unit/lnk:status_clear_cycle``, ``unit/csr:clear_set_cycles``, ``unit/csr_twr:clear_set_cycles``, ``unit/csr:clear_meets_set``, ``top:status_clear_read``, ``top_twr:status_clear_read``
+     - ``top:link_clear_set``, ``top_twr:link_clear_set``, ``unit/lnk:status_clear_set``, ``unit/lnk:status_clear_cycle``, ``unit/csr:clear_set_cycles``, ``unit/csr_twr:clear_set_cycles``, ``unit/csr:clear_meets_set``, ``top:status_clear_read``, ``top_twr:status_clear_read``
+   * - The specification gave interrupt cause cycles in two senses. The spy causes were given by the first cycle they read 1, the interrupt rule by the cycle they are set, and ``EVENT_ERROR`` and ``COMMIT_ABORT`` had no cycle, so a clear placed next to a set had no single outcome.
+     - low
+     - One convention in the specification, and the set cycle of each of the 8 causes in it. The RTL is unchanged.
+     - ``top:cause_clear_set``, ``top_twr:cause_clear_set``
+   * - A ``STATUS`` read set up in the cycle a copy starts returns ``copying`` as 0, while the specification said the copy runs from that cycle.
+     - low
+     - The specification states that ``copying`` follows the copy one cycle behind. The RTL is unchanged.
+     - ``top:spy_commit_play_end``, ``top_twr:spy_commit_play_end``
+   * - Four register timings had no stated cycle: the spy entry count after a capture, ``STATUS.running`` after ``ENABLE`` is cleared, ``STATUS``, ``EPOCH`` and ``INT_CAUSE`` reads in the cycle ``EPOCH`` increments, and a live record in a quiet-window slot that a started playback skips.
+     - low
+     - The specification gives each, from the RTL. The RTL is unchanged.
+     - ``top:status_edges``, ``top_twr:status_edges``
+   * - An APB setup phase held for more than one cycle passes a monitor or spy request to the unit once per setup cycle, so an accepted command could act twice.
+     - low
+     - The specification states that the setup phase lasts one cycle, as APB4 requires, and ``nb_csr`` asserts it.
+     - the assertion ``setup_one_cycle`` in every test, ``unit/spy:held_setup`` at the unit port
+   * - In the layout of ``nb_spy`` the payload register behind the input port sat on a gated clock, whose later edge failed hold from the port by up to 150 ps on 1,204 endpoints, more than hold repair could buffer.
+     - medium
+     - The payload register takes the port on the ungated clock in every cycle, and only its write address loads in capture read cycles.
+     - ``make -C syn pnr-unit UNIT=nb_spy``, and every spy test for the behavior
