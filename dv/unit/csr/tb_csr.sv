@@ -48,6 +48,7 @@ module tb_csr
   logic [Dr2ShiftWidth-1:0] dr2_shift;
   logic [11:0] quiet_start;
   logic [15:0] ht_threshold, sine_wdata, sine_rdata;
+  logic sine_read, mon_setup;
   algo_vec_t default_word, mask, veto, prescale_clear;
   logic [NumAlgos-1:0][ PrescaleWidth-1:0] prescale;
   logic [NumLinks-1:0][LinkStickyBits-1:0] status_clear;
@@ -154,6 +155,7 @@ module tb_csr
       .sine_addr_o        (sine_addr),
       .sine_wdata_o       (sine_wdata),
       .sine_rdata_i       (sine_rdata),
+      .sine_read_o        (sine_read),
       .shd_req_o          (shd_req),
       .shd_write_o        (shd_write),
       .shd_row_o          (shd_row),
@@ -183,6 +185,7 @@ module tb_csr
       .mon_req_o          (unit_req[MonUnit]),
       .mon_rdata_i        (unit_rdata[MonUnit]),
       .mon_err_i          (unit_err[MonUnit]),
+      .mon_setup_o        (mon_setup),
       .spy_req_o          (unit_req[SpyUnit]),
       .spy_rdata_i        (unit_rdata[SpyUnit]),
       .spy_err_i          (unit_err[SpyUnit]),
@@ -242,8 +245,8 @@ module tb_csr
       .abort_count_o      (abort_count)
   );
 
-  // sine table as the feature unit holds it, read from the held address into a flop, with a
-  // write of the same cycle forwarded
+  // sine table as the feature unit holds it, read from the held address into a flop on the read
+  // strobe, with a write of the same cycle forwarded
   logic [15:0] sine_table[256];
   int unsigned sine_writes = 0;
   always @(posedge clk) begin
@@ -251,7 +254,25 @@ module tb_csr
       sine_table[sine_addr] <= sine_wdata;
       sine_writes++;
     end
-    sine_rdata <= (sine_we && sine_addr == paddr[9:2]) ? sine_wdata : sine_table[paddr[9:2]];
+    if (sine_read) begin
+      sine_rdata <= (sine_we && sine_addr == paddr[9:2]) ? sine_wdata : sine_table[paddr[9:2]];
+    end
+  end
+
+  // the read strobe of the sine table comes with a SINE read in its setup phase, and the monitor
+  // strobe only with a request in the monitor range
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (psel && !penable && !pwrite && paddr[11:10] == 2'b01 && paddr[1:0] == 2'b00 && !Tower)
+        check(sine_read, $sformatf("no sine read strobe in the setup phase of a read of 0x%03h",
+                                   paddr));
+      if (sine_read)
+        check(!Tower && psel && !pwrite && paddr[11:10] == 2'b01, $sformatf(
+              "sine read strobe with psel %0d pwrite %0d paddr 0x%03h", psel, pwrite, paddr));
+      if (mon_setup)
+        check(psel && paddr[11:9] == 3'b100, $sformatf(
+              "monitor strobe with psel %0d paddr 0x%03h", psel, paddr));
+    end
   end
 
   always #1 clk = ~clk;
