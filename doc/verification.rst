@@ -679,9 +679,14 @@ Rows         Draw
 51 to 53     ``draw.py --since 0c00a8c 3 4 csr ttc lnk``: 3 lines added or changed
              in the register-port requests, the resync scheduling and the link
              alignment since commit ``0c00a8c``
+54 to 58     lines changed for the registered macro ports, the feature blocks and
+             the link status rules (see below)
+59 to 66     ``draw.py --since ce20720 8 7 lnk csr spy mon dec feat tree``: 8 lines
+             added or changed since commit ``ce20720`` in the link status clear,
+             the register strobes, the fold stage type and the named widths
 ===========  =====================================================================
 
-The table holds 47 rows, 24 in control and 23 in datapath logic. Six
+The table holds 58 rows, 29 in control and 29 in datapath logic. Eight
 rows have left it:
 
 =====  ==============================================================================
@@ -696,6 +701,8 @@ Row    Reason
 37     Does not build: the faulty loop writes cut bank 2, which does not exist.
 25     Line gone: the register-port request of ``nb_csr`` is decoded in the setup
        phase and registered.
+60, 63 Does not build: each faulty loop runs past the last link in the generate
+       loop of an assertion, and slang refuses the index.
 =====  ==============================================================================
 
 A survivor listed in ``dv/mutants/equivalent.tsv`` is proved equivalent
@@ -718,7 +725,17 @@ Rows 29 and 33 first mutated helper signals of the stage checks of
 the stage logic itself, the valid and the phase of the first stage, with
 the same kind of fault. Rows 11, 45 and 51 were moved onto the rewritten
 lines of the registered register answers, and row 57 onto the renamed
-output register of ``nb_dec``, each with the same fault.
+output register of ``nb_dec``, each with the same fault. When the
+signals were renamed to whole words and the remaining widths were named,
+the old and new text of rows 3, 10, 14, 26, 29, 33, 42, 53, 55 and 56
+followed the renamed lines, with the same faults.
+
+Row 62 mutates a line that feeds only the assertion ``bank_idle_when_written``
+of ``nb_tree``, which synthesis leaves out, and is waived. Row 66, on the
+sine table read strobe of ``nb_csr``, survived the tests of ``unit/csr`` in
+its first run, because the bench modelled the table without the strobe.
+The bench now loads its table answer on the strobe and checks both unit
+strobes against the APB setup phase, and kills the row.
 
 The outcome of every row in the last ``make mutants`` run is below. For a
 killed row it names the first failing test in the order of the test names.
@@ -778,12 +795,44 @@ Row   Unit   Kind      File                    Outcome
 56    spy    control   ``nb_spy_playback.sv``  killed by ``unit/spy:command_at_stop``
 57    dec    data      ``nb_dec_delay.sv``     killed by ``unit/dec:delay_37``
 58    feat   data      ``nb_feat.sv``          killed by ``unit/feat:dphi_edges``
+59    lnk    control   ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
+61    feat   control   ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
+62    tree   data      ``nb_tree.sv``          survives, waived
+64    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
+65    tree   data      ``nb_tree_engine.sv``   killed by ``unit/tree:banks``
+66    csr    control   ``nb_csr.sv``           killed by ``unit/csr:access``
 ====  =====  ========  ======================  ========================================
 
-The run reported 52 rows, 48 killed, 4 survivors (one waived, three
-proved equivalent) and no errors, in 357 s under ``.ci/run``, with the
+The run reported 58 rows, 53 killed, 5 survivors (two waived, three
+proved equivalent) and no errors, in 399 s under ``.ci/run``, with the
 tests of each row stopping at its first kill, on an 8-core machine shared
-with a layout.
+with two layouts.
+
+Name changes
+------------
+
+The change that renamed the signals to whole words, carried the fold
+stages of ``nb_fsel``, ``nb_tree_engine`` and ``nb_tree`` as one packed
+type and named the remaining widths was meant to leave the logic as it
+was. It was checked with eqy (yosys with ``read_slang``, flattened, the
+sat strategy at depth 5 unless noted), gold before the change and gate
+after it, with the gate's ports and signals mapped back to the old names.
+The type and width part was shown equivalent for ``nb_fsel``,
+``nb_tree_engine`` (with ``nb_fsel`` and ``nb_tree_bank`` as black
+boxes), ``nb_tree`` at 128 trees (with the engine as a black box),
+``nb_ttc``, ``nb_lnk_align``, ``nb_dec_delay``, ``nb_feat_mht``,
+``nb_csr_model``, ``nb_csr``, ``nb_dec`` (smt at depth 2, with
+``nb_dec_delay`` as a black box), the RAM wrappers, ``nb_core`` with its
+units as black boxes and both tops. The renames were shown equivalent for
+``nb_lnk_frame``, ``nb_lnk_align``, ``nb_lnk``, ``nb_csr_model``,
+``nb_csr``, ``nb_mdl``, ``nb_dec``, ``nb_mon``, ``nb_spy_capture``,
+``nb_spy_playback``, ``nb_spy_readout``, ``nb_feat``, ``nb_fsel``, the
+engine, ``nb_tree``, ``nb_core`` and both tops. ``nb_spy`` drives
+``playing_o`` and ``playback_active_o`` from one net, which eqy refuses,
+so its renamed source was mapped back through the rename list and
+compared as text, which differed only in the named widths. These runs
+were made once, outside CI, and their scripts are not part of the
+repository.
 
 Test runner
 -----------

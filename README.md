@@ -68,7 +68,7 @@ The test command is `make ci`. It runs these targets:
 | `make test` | every unit and top-level test, with assertions on |
 | `make formal` | the SymbiYosys proofs, and their concurrent forms in Verilator |
 | `make mutants` | the planted test bugs against the tests of their units |
-| `make coverage` | line, branch and cover point coverage of the RTL over every test, each source point counted once, from the data of `make test` |
+| `make coverage` | line, branch and cover point coverage of the RTL over every test, from the data of `make test`, as `verilator_coverage` counts it (each module parameterization and bench copy apart) |
 
 `.ci/run` installs the Debian packages it uses and calls `make ci`. It
 runs `make lint` first and then two chains side by side, which share
@@ -100,108 +100,124 @@ netlist of the tower build in Verilator (see `syn/results.rst`).
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps), and in `nb_top_obj` at 8 trees (+584.0 ps) | `make synth`, `make -C syn synth-unit` |
-| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +845.0 / +39.8 ps at WC, +1259.0 / +36.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_ttc` |
-| Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_sort` |
-| Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_mon` |
-| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_csr` |
-| Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations | `make -C syn pnr-unit UNIT=nb_acc` |
-| Layout of `nb_mdl` | no negative setup or hold slack, no router violation, no slew violation | +680.0 / +36.5 ps at WC, +1086.2 / +16.9 ps at BC, 0 router violations, 3 maximum-slew violations (worst -1.1 ps), so the check fails; missed after two attempts | `make -C syn pnr-unit UNIT=nb_mdl` |
-| Layout of `nb_spy` | every net routed, no negative slack | stopped in clock tree synthesis on 3 unplaceable buffers, +451.3 ps WC setup after detailed placement; missed after two attempts | `make -C syn pnr-unit UNIT=nb_spy` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL before the link status flags passed to the register block) | `make -C syn gate-obj` |
-| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass, with models of the three sequential cells (same RTL as the object build, see known issues) | `make -C syn gate-top` |
-| Line and branch coverage | at least 90 % of points, every cover point hit | 398 of 399 line points (99.7 %), 499 of 502 branch points (99.4 %), 21 of 21 cover points, each source point counted once (1,090 of 1,178 and 1,443 of 1,496 counted per parameterization) | `make coverage` |
-| Planted test bugs | every one killed or proved equivalent, at most two waived | 52 rows: 48 killed, 3 proved equivalent with eqy, 1 waived | `make mutants` |
+| Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +872.5 / +37.6 ps at WC, +1218.7 / +37.1 ps at BC, 0 violations (current RTL but for names) | `make -C syn pnr-unit UNIT=nb_ttc` |
+| Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations (earlier RTL, changed since only in names and constants) | `make -C syn pnr-unit UNIT=nb_sort` |
+| Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations (earlier RTL, logic changed since) | `make -C syn pnr-unit UNIT=nb_mon` |
+| Layout of `nb_csr` | no negative setup or hold slack, no router violation | +330.5 / +31.1 ps at WC, +852.9 / +34.3 ps at BC, 0 violations (earlier RTL, logic changed since) | `make -C syn pnr-unit UNIT=nb_csr` |
+| Layout of `nb_acc` | no negative setup or hold slack, no router violation | +627.8 / +53.5 ps at WC, +1247.3 / +41.5 ps at BC, 0 violations (earlier RTL, changed since only in names and constants) | `make -C syn pnr-unit UNIT=nb_acc` |
+| Layout of `nb_mdl` | no negative setup or hold slack, no router violation, no slew violation | best: +680.0 / +36.5 ps at WC, +1086.2 / +16.9 ps at BC, 0 router violations, 3 maximum-slew violations (worst -1.1 ps), so the check fails; later attempts stopped by the out-of-memory handler in detailed routing | `make -C syn pnr-unit UNIT=nb_mdl` |
+| Layout of `nb_spy` | every net routed, no negative slack | not passed: with the payload register on the ungated clock, +737.9 ps WC setup after placement and +709.3 ps after clock tree synthesis with hold repaired; routing not finished; the attempt before stopped in clock tree synthesis with -56.3 ps of hold left | `make -C syn pnr-unit UNIT=nb_spy` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the reference model | 7 of 7 control outputs known in every cycle from the second cycle of reset; 20 of 20 decisions equal to the reference model at latency 30 (RTL of `93ab6d3`, see known issues) | `make -C syn gate-obj` |
+| Top-level tests on a netlist, tower build at 4 trees | the tests pass on the netlist | `uc3_tower` (1,331 decisions), `uc4` (9,179 decisions with replays) and `unmapped` (151 decisions) pass on the netlist of 122,179 cells around one engine, with models of the three sequential cells (RTL of `55f068a`, see known issues) | `make -C syn gate-top` |
+| Line and branch coverage | at least 90 % of points, every cover point hit | 1,096 of 1,184 line points (92.6 %), 1,453 of 1,508 branch points (96.4 %) and 22 of 22 cover points, as `verilator_coverage` counts them (each parameterization and bench copy apart) | `make coverage` |
+| Planted test bugs | every one killed or proved equivalent, at most two waived | 58 rows: 53 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding with no write into a bank in use, fold sequence | 20 of 20 proved (8 by PDR, 12 by k-induction), among them bank selection of `nb_tree`, `nb_acc` and `nb_dec`, the leaves of `nb_tree` against a walk of the record at 4 trees, `nb_acc` at 16 trees and the replay path of `nb_dec`; both reach checks find their trace within 90 cycles; the concurrent forms pass in 28 of 28 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 890 s on 8 cores with no other job (lint 12 s, then elab 264 s and formal 310 s beside test 655 s, coverage 2 s and mutants 221 s); 1,945 s in an earlier run shared with a layout and a gate-level run; build folder at most 2,273 MB | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 1,867 s on 8 cores shared with two layouts (lint 18 s, then elab 387 s and formal 707 s beside test 1,447 s, coverage 3 s and mutants 399 s), with `JOBS=5`; build folder at most 2,302 MB | `.ci/run` (`make ci`) |
 
 ## Known issues
 
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- `make pnr` has laid out `nb_ttc`, `nb_sort`, `nb_mon`, `nb_acc` and
-  `nb_csr` on earlier copies of the RTL (`syn/results.rst` says what has
-  changed since). `nb_mdl` and `nb_spy` missed after two attempts each.
-  The best layout of `nb_mdl` routed with no violation and positive slack
-  (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but fails the check on
-  three maximum-slew violations of at most 1.1 ps over the 320 ps limit.
-  Its second attempt, with slew and load repaired 10 % inside their
-  limits, was stopped by the machine's out-of-memory handler in detailed
-  routing, and its restart from global routing did not complete. The best layout of `nb_spy` reached +451.3 ps of WC setup slack
-  after detailed placement and stopped in clock tree synthesis, where
-  detailed placement could not place a clock buffer and two wire buffers
-  (its first attempt stopped on the hold of its payload macros, which its
-  input port drove directly). `nb_lnk`, `nb_dec`, `nb_tree` and `nb_feat`
-  have not been laid out. `nb_tree` at 32 trees is assembled from 8 tree
-  engines laid out as blocks; the engine's block layout (about 51,000
-  instances) was stopped after 70 minutes in the pin access step of global
-  routing, which had reached 20,000 instances in 46 minutes on a loaded
-  machine, so it needs a run of several hours of its own. The engine has
-  since gained the scan test-mode pin. `nb_feat` is built from blocks that
-  take no parameter and are each under 21,000 cells; its set-up was run to
-  pin placement around their floorplan abstracts, and none of them has
-  been laid out.
+- Layout (`make pnr`) is not complete. `nb_ttc` was laid out on the
+  current RTL (changed since only in names). `nb_sort` and `nb_acc` were
+  laid out on earlier copies that differ only in names and constants, and
+  `nb_mon` and `nb_csr` on copies whose logic has changed since, so those
+  two must be laid out again. `nb_mdl` and `nb_spy` have not passed:
+  the best layout of `nb_mdl` routed with no violation and positive slack
+  (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but failed the check on
+  three maximum-slew violations of at most 1.1 ps, and its later attempts
+  with slew and load repaired 10 % inside their limits were stopped by the
+  machine's out-of-memory handler in detailed routing while other jobs
+  shared the machine. The payload register of `nb_spy` failed hold from
+  its input port behind a clock gate. It now takes the port on the
+  ungated clock, and the layout of that RTL passed clock tree synthesis
+  with hold repaired but did not finish routing in the time it had. `nb_lnk`, `nb_dec`,
+  `nb_tree` and `nb_feat` have not been laid out. `nb_tree` at 32 trees is
+  assembled from 8 tree engines laid out as blocks, and the engine's block
+  layout (about 51,000 instances) needs a run of several hours of its own.
+  `nb_feat` is built from blocks of under 21,000 cells each, none of which
+  has been laid out. `syn/results.rst` gives the figures and the RTL of
+  each run.
 - A flat synthesis of a top at 128 trees (about 1.8 million cells) has not
-  been run. `make synth` keeps the tree engine as its own module. The tops
-  at 128 trees were last synthesized before the macro pins were
-  registered, and then showed -1.4 ps of hold slack at BC before
-  placement on a write port of the output delay register file.
-- The gate-level runs (`make -C syn gate-obj` and `gate-top`) passed on
-  the RTL before the link status flags were passed to the register block
-  for a read right after a clear, and were not repeated after that change.
-  The top-level testbench runs on
-  a netlist only in the tower build at 4 trees (`uc3_tower`, `uc4`,
-  `unmapped`), with the three sequential ASAP7 cells replaced by models
-  written from their liberty functions, because Verilator 5.052 simulates
-  the platform's flop models wrongly once an asynchronous reset has
-  changed.
-- `.ci/run` took 890 s on 8 cores with no other job, but 1,945 s when a
-  layout and a gate-level run shared the machine, above the half hour
-  aimed at. The chain of `make test` (255 tests built with coverage),
-  `make coverage` and `make mutants` sets it.
-- `make test` runs the top-level tests at 128 trees only. Every one passes
-  at 4, 8 and 32 trees in runs outside CI.
+  been run. `make synth` keeps the tree engine as its own module, and the
+  tops at 128 trees were last synthesized on an earlier copy of the RTL.
+- The gate-level runs are not on the current RTL. `make -C syn gate-top`
+  passed on the RTL with the link status clear in the access cycle, before
+  the monitor and sine table answers loaded in the setup phase, the `nb_dec`
+  data flops lost their reset, the spy payload register moved to the
+  ungated clock and the signals were renamed. `make -C syn gate-obj` last
+  passed on an earlier copy, and its benches have since been changed to
+  share their clock, idle inputs and register access, which was only
+  compiled. The top-level testbench runs on a netlist only in the tower
+  build at 4 trees, with the three sequential ASAP7 cells replaced by
+  models written from their liberty functions, because Verilator 5.052
+  simulates the platform's flop models wrongly once an asynchronous reset
+  has changed.
+- `.ci/run` took 1,867 s on 8 cores shared with two layouts, with five
+  job slots, just above the half hour aimed at. The chain of `make test`
+  (285 tests built with coverage), `make coverage` and `make mutants` sets
+  it. An earlier run alone on the machine took 890 s.
+- `make test` runs the top-level tests at 128 trees only. The tests that
+  were added with the exact-cycle cases ran at 4 or 8 trees as well, and
+  the others at 4, 8 and 32 trees, in runs outside CI
+  (`doc/verification.rst` says which).
 - The walk proof of `nb_tree` runs at one engine (4 trees). At 8 trees it
   did not finish in 15 minutes, so the mapping of trees onto engines rests
   on the leaf proof, and no trace from reset reaches the walk check, so
   its planted faults failed only in the induction step. `nb_acc` is
   proved at 4 and 16 trees, and 128 trees rest on an argument in the
-  formal verification document. The replay proof covers `nb_dec` alone;
-  the spy's capture and hand-over of the due vector are checked only in
-  simulation. Under a load average near 30 the longest proof took 942 s
-  of its 1,200 s limit.
+  formal verification document. The replay proof covers `nb_dec` alone,
+  and the spy's capture and hand-over of the due vector are checked only in
+  simulation.
 - A spy readout cannot be cancelled: a consumer that never asserts
   `spy_tready_i` keeps `ARM`, `READ` and `PLAY` refused until reset. The
   specification says a readout runs to its last beat.
-- Spy cases that no test places exactly: an `ARM` or `READ` in the cycle
-  of the last readout beat or the last playback entry, a commit start in
-  the cycle `playing` clears, and a `PLAY` set up in the run-start cycle.
-  After a disable during a playback, the specification bounds the cycle
-  in which `playing` clears and `SPY_DONE` rises, and the tests check only
-  the bound. The unit bench of the spy checks the refusal of a command
-  held in its setup phase for several cycles only in its last setup
-  cycle.
-- The answer flops of `nb_mon`, `nb_spy_regs` and the sine table load
-  the register at the held APB address in every cycle, with or without a
-  request, so they toggle more than a load on the setup phase alone would.
-- Three data fields of the compare stage of `nb_dec` (crossing, epoch and
-  raw results, about 52 flops) have a reset that their neighbors do not
-  need.
-- No test places a `MON_WINDOW` write on the cycle in which a window
-  starts, where the specification gives the old length to that window.
-- A `MODEL_DATA` word never written reads as unknown in simulation, and a
-  commit of a partly written model puts unknown values into the banks. The
-  specification does not say what such words hold.
+- No top-level test places a `PLAY` set up in the run-start cycle
+  `t + RESYNC_DELAY` itself, which the specification accepts because the
+  run is running from that cycle. The spy unit bench places it
+  (`unit/spy:held_setup`), and the top-level test places the cycle of the
+  run-start resync and the cycle before the run start.
+- No test places a clear or read of `INT_CAUSE` on `COMMIT_ABORT` when the
+  window ends by a restart or an `ENABLE` clear, or on `RESYNC` at the run
+  start. The top-level model gives them the specified cycles, and they are
+  checked only by the cause check at the end of each test.
+- The top-level testbench does not model a spy readout of entries
+  captured under a model with words never written since reset, nor the
+  monitor's raw and pass counts of their window, which the specification
+  leaves undefined. A test that read them would fail on those fields.
+- The answer flops of `nb_spy_regs` load the register at the held APB
+  address in every cycle, with or without a request, so they toggle more
+  than a load in the setup phase alone would. `nb_mon` and the sine table
+  load only in the setup phase of a request.
+- No top-level test reads a `SINE` entry back in the object build. The
+  read path is checked in `unit/feat` and, with a model of the table, in
+  `unit/csr`.
+- Assertions on unknown values (`NB_ASSERT_KNOWN`) cannot fail in
+  Verilator, which has two states. Flops without a reset that are read
+  before their first write are shown only by the scoreboards of the
+  `_xinit` tests, which start from random values.
+- The C alignment model reports a link flag set in the access cycle of its
+  clear as new only when the bit was clear before. The link unit bench and
+  the top-level testbench correct for it from the model's per-cycle set
+  bits, so the expected `LINK_ERROR` follows the specification.
+- The check that the renames left the logic as it was used eqy on every
+  renamed unit but `nb_spy`, whose `playing_o` and `playback_active_o` are
+  one net, which eqy refuses. `nb_spy` was compared as text after mapping
+  the names back. The fold stage type and the named widths were shown
+  equivalent with eqy for `nb_fsel`, `nb_tree_engine`, `nb_tree`, `nb_ttc`,
+  `nb_lnk_align`, `nb_dec_delay`, `nb_feat_mht`, `nb_csr_model`, `nb_csr`,
+  `nb_dec`, the RAM wrappers, `nb_core` with its units as black boxes and
+  both tops. The scripts of these runs are not part of the repository.
+- `nb_tree` keeps the bank field of its tag copy at zero, because the bank
+  travels in the fold stage register, which leaves 5 constant flops in the
+  RTL for synthesis to remove. The synthesized netlist was not checked for
+  them.
 - Weaknesses found by reading the RTL and not yet addressed: the
   `MODEL_DATA` write refusal and shadow read data pass logic of `nb_mdl`
   between its flops and `apb_prdata_o`/`apb_pslverr_o` (no APB input is on
   that path); scan test mode is not timed by the flow, which times the
-  functional mode only; the register map is spread over four files;
-  widths and reserved ranges are still written as numbers in `nb_lnk`,
-  `nb_csr`, `nb_spy` and `nb_mon`; and names of the form `shd_`, `pb_`,
-  `fv_`, `evt_` and `rec_` are abbreviations.
-- A `LINK_STATUS` bit that is already set and is set again in the
-  completion cycle of its clear stays set without a new `LINK_ERROR`
-  cause, because the link unit sees the clear one cycle later. The
-  specification's "became set" does not decide this case, and no test
-  drives it.
+  functional mode only; the register map is spread over four files; and
+  the reserved fields of the spy readout beat, the command field of
+  `SPY_CTRL` and the address shifts and select width of `nb_csr` are still
+  written as numbers.
