@@ -99,7 +99,7 @@ netlist of the tower build in Verilator (see `syn/results.rst`).
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps), and in `nb_top_obj` at 8 trees (+584.0 ps) | `make synth`, `make -C syn synth-unit` |
+| Setup slack at WC after synthesis | no negative slack at 2.222 ns | positive in every unit, in the tree engine and in both tops at 128 trees with the engine as a macro (`nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps), and in `nb_top_obj` at 8 trees (+584.0 ps), on the RTL before the last changes listed in `syn/results.rst` | `make synth`, `make -C syn synth-unit` |
 | Layout of `nb_ttc` | no negative setup or hold slack, no router violation | +872.5 / +37.6 ps at WC, +1218.7 / +37.1 ps at BC, 0 violations (current RTL but for names) | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | no negative setup or hold slack, no router violation | +1023.0 / +17.5 ps at WC, +1429.8 / +24.9 ps at BC, 0 violations (earlier RTL, changed since only in names and constants) | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | no negative setup or hold slack, no router violation | +340.8 / +45.9 ps at WC, +865.3 / +20.6 ps at BC, 0 violations (earlier RTL, logic changed since) | `make -C syn pnr-unit UNIT=nb_mon` |
