@@ -701,7 +701,7 @@ Row    Reason
 37     Does not build: the faulty loop writes cut bank 2, which does not exist.
 25     Line gone: the register-port request of ``nb_csr`` is decoded in the setup
        phase and registered.
-60, 63 Does not build: each faulty loop runs past the last link in the generate
+60,63  Does not build: each faulty loop runs past the last link in the generate
        loop of an assertion, and slang refuses the index.
 =====  ==============================================================================
 
