@@ -143,4 +143,4 @@ by the layout of ``nb_spy``.
    * - In the layout of ``nb_spy`` the payload register behind the input port sat on a gated clock, whose later edge failed hold from the port by up to 150 ps on 1,204 endpoints, more than hold repair could buffer.
      - medium
      - The payload register takes the port on the ungated clock in every cycle, and only its write address loads in capture read cycles.
-     - ``make -C syn pnr-unit UNIT=nb_spy``, and every spy test for the behavior
+     - ``make -C syn pnr-unit UNIT=nb_spy`` passed clock tree synthesis with hold repaired on that RTL and has not been routed (listed in the known issues), and every spy test for the behavior

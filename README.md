@@ -132,7 +132,9 @@ by a test or by reasoning, with its reason.
   shared the machine. The payload register of `nb_spy` failed hold from
   its input port behind a clock gate. It now takes the port on the
   ungated clock, and the layout of that RTL passed clock tree synthesis
-  with hold repaired but did not finish routing in the time it had. `nb_lnk`, `nb_dec`,
+  with hold repaired. After global routing, the write data of the payload
+  macros were short of hold behind that register (worst -87.9 ps, repaired
+  to -46.6 ps when the run had to stop), so the run did not finish. `nb_lnk`, `nb_dec`,
   `nb_tree` and `nb_feat` have not been laid out. `nb_tree` at 32 trees is
   assembled from 8 tree engines laid out as blocks, and the engine's block
   layout (about 51,000 instances) needs a run of several hours of its own.
