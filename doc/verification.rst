@@ -728,7 +728,9 @@ lines of the registered register answers, and row 57 onto the renamed
 output register of ``nb_dec``, each with the same fault. When the
 signals were renamed to whole words and the remaining widths were named,
 the old and new text of rows 3, 10, 14, 26, 29, 33, 42, 53, 55 and 56
-followed the renamed lines, with the same faults.
+followed the renamed lines, with the same faults. Rows 29 and 33 then
+moved, with the same faults, onto the function ``fold_next`` of ``nb_pkg``,
+which computes the next fold stage for both ``nb_fsel`` and ``nb_tree``.
 
 Row 62 mutates a line that feeds only the assertion ``bank_idle_when_written``
 of ``nb_tree``, which synthesis leaves out, and is waived. Row 66, on the
@@ -767,10 +769,10 @@ Row   Unit   Kind      File                    Outcome
 26    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:abort_retry``
 27    sort   control   ``nb_sort.sv``          killed by ``unit/sort:all_equal``
 28    feat   data      ``nb_feat_mht.sv``      killed by ``unit/feat:dphi_edges``
-29    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+29    tree   control   ``nb_pkg.sv``           killed by ``unit/tree:banks``
 30    acc    data      ``nb_acc.sv``           survives, equivalent at 8 trees (eqy)
 31    tree   control   ``nb_tree_engine.sv``   killed by ``unit/tree:banks``
-33    tree   control   ``nb_tree.sv``          killed by ``unit/tree:banks``
+33    tree   control   ``nb_pkg.sv``           killed by ``unit/tree:banks``
 34    mdl    data      ``nb_mdl.sv``           killed by ``unit/mdl:disable_copy``
 35    lnk    data      ``nb_lnk.sv``           killed by ``unit/lnk:all_faulty``
 36    acc    data      ``nb_acc.sv``           killed by ``unit/acc:bank_write``

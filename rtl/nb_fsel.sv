@@ -38,9 +38,7 @@ module nb_fsel
   fold_stage_t fanout_stage_d;
   fold_stage_t fanout_stage_q;
 
-  assign fanout_stage_d.valid = features_valid_i | (fanout_stage_q.valid & (fanout_stage_q.phase != LastPhase));
-  assign fanout_stage_d.phase = features_valid_i ? '0 : fanout_stage_q.phase + phase_t'(1);
-  assign fanout_stage_d.bank = features_valid_i ? features_bank_i : fanout_stage_q.bank;
+  assign fanout_stage_d = fold_next(features_valid_i, features_bank_i, fanout_stage_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

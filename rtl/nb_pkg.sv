@@ -232,6 +232,16 @@ package nb_pkg;
     bank_t  bank;
   } fold_stage_t;
 
+  // next fold stage: an event starts phase 0 with its bank, and a started event steps through
+  // the last phase
+  function automatic fold_stage_t fold_next(logic start, bank_t bank, fold_stage_t stage);
+    fold_stage_t next;
+    next.valid = start | (stage.valid & (stage.phase != LastPhase));
+    next.phase = start ? '0 : stage.phase + phase_t'(1);
+    next.bank  = start ? bank : stage.bank;
+    return next;
+  endfunction
+
   // cycles from the copy start to the first row on the model write bus
   localparam int unsigned CopyLatency = 2;
 

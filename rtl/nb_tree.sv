@@ -108,9 +108,7 @@ module nb_tree
   fold_stage_t             first_stage_d;
   tag_t                    first_tag_d;
 
-  assign first_stage_d.valid = features_valid_i | (stage_q[0].valid & (stage_q[0].phase != LastPhase));
-  assign first_stage_d.phase = features_valid_i ? '0 : stage_q[0].phase + phase_t'(1);
-  assign first_stage_d.bank = features_valid_i ? features_tag_i.bank : stage_q[0].bank;
+  assign first_stage_d = fold_next(features_valid_i, features_tag_i.bank, stage_q[0]);
 
   always_comb begin
     first_tag_d      = features_valid_i ? features_tag_i : stage_tag_q[0];
