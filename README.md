@@ -88,12 +88,12 @@ synthesizes the tree engine once and both tops at 128 trees around it.
 SDC. `nb_tree` at 32 trees is assembled from 8 hardened tree engines,
 because it does not fit one flat run on a 24 GB machine, and `nb_feat`
 from its sub-blocks in the same way. Every other unit is laid out flat
-and whole. The known issues say which units have been laid out. The
-tree engine and three blocks of `nb_feat` have passed, and neither `nb_tree`
-nor `nb_feat` has yet. `make gate` runs the 8-tree netlist of the object
-build in Icarus, and three tests of the top-level testbench on the 4-tree
-netlist of the tower build in Verilator (see Implementation results,
-Gate-level runs).
+and whole. The layout table under Measured results says which units
+have been laid out. The tree engine and three blocks of `nb_feat` have
+passed, and neither `nb_tree` nor `nb_feat` has yet. `make gate` runs the
+8-tree netlist of the object build in Icarus, and three tests of the
+top-level testbench on the 4-tree netlist of the tower build in Verilator
+(see Implementation results, Gate-level runs).
 
 ## Measured results
 
@@ -107,24 +107,34 @@ Gate-level runs).
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one (earlier RTL) | `make -C syn synth-unit`, `make -C syn synth-engine` |
 | WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps, engine as a macro (earlier RTL) | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +584.0 ps (earlier RTL) | `make -C syn synth-unit` |
-| Layout of `nb_ttc` | routed, no violation, no negative slack | WC +730.9 / +37.7 ps, BC +1212.3 / +39.1 ps, no violation | `make -C syn pnr-unit UNIT=nb_ttc` |
-| Layout of `nb_sort` | routed, no violation, no negative slack | WC +1023.0 / +17.5 ps, BC +1429.8 / +24.9 ps, no violation (earlier RTL) | `make -C syn pnr-unit UNIT=nb_sort` |
-| Layout of `nb_mon` | routed, no violation, no negative slack | WC +340.8 / +45.9 ps, BC +865.3 / +20.6 ps, no violation (earlier RTL) | `make -C syn pnr-unit UNIT=nb_mon` |
-| Layout of `nb_csr` | routed, no violation, no negative slack | WC +586.4 / +43.4 ps, BC +1003.6 / +39.9 ps, no violation | `make -C syn pnr-unit UNIT=nb_csr` |
-| Layout of `nb_acc` | routed, no violation, no negative slack | WC +627.3 / +55.9 ps, BC +1250.5 / +40.2 ps, no violation | `make -C syn pnr-unit UNIT=nb_acc` |
-| Layout of `nb_tree_engine` (block) | routed, no violation, no negative slack | WC +621.0 / +12.5 ps, BC +1429.9 / +24.8 ps, no violation | `make -C syn pnr-unit UNIT=nb_tree` |
-| Layout of `nb_feat_pair` (block) | routed, no violation, no negative slack | WC +809.4 / +35.3 ps, BC +1447.6 / +30.4 ps, no violation | `make -C syn harden UNIT=nb_feat_pair VARIANT=block` |
-| Layout of `nb_feat_mht` (block) | routed, no violation, no negative slack | WC +346.0 / +53.6 ps, BC +1120.3 / +32.9 ps, no violation | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
-| Layout of `nb_feat_sine` (block) | routed, no violation, no negative slack | WC +762.3 / +40.9 ps, BC +1228.1 / +39.7 ps, no violation | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
-| Layout of `nb_tree` at 32 trees | routed, no violation, no negative slack | not passed in two attempts: the second passed clock tree synthesis with hold repaired and stopped in global routing with overflow | `make -C syn pnr-unit UNIT=nb_tree` |
-| Layout of `nb_mdl` | routed, no violation, no negative slack | not passed, best run WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps, 3 slew violations (worst -1.1 ps) | `make -C syn pnr-unit UNIT=nb_mdl` |
-| Layout of `nb_spy` | routed, no violation, no negative slack | not passed, routing not finished | `make -C syn pnr-unit UNIT=nb_spy` |
+| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, the tree engine and three blocks of `nb_feat` passed. `nb_tree`, `nb_mdl` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 (RTL of `93ab6d3`) | `make -C syn gate-obj` |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass (RTL of `55f068a`) | `make -C syn gate-top` |
 | Code coverage | 90 % of lines and of branches, every cover point | lines 92.5 % (1,085 of 1,173), branches 96.1 % (1,445 of 1,504), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 62 rows: 57 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding, fold sequence | 26 of 26 proved, 3 of 3 reach tasks reached, concurrent forms pass in 55 of 55 simulation runs | `make formal` |
 | CI run time | about 30 minutes | 578 s with `JOBS=5` on 8 cores, 296 tests | `.ci/run` (`make ci`) |
+
+The layouts gave the figures below (Implementation results, Layout, says
+how each was taken). The RTL column gives the commit that each run was
+made on, and the known issues say what has changed since. A unit that
+missed shows its best run, and "not reached" marks a stage that the run
+did not reach.
+
+| Unit | RTL | Cells | Macros | Area (um2) | Utilization | WC setup / hold (ps) | BC setup / hold (ps) | Router violations | Slew / capacitance violations | Time | Memory (GB) | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `nb_ttc` | `4d75d38` | 1,961 | none | 246 | 44.4 % | +730.9 / +37.7 | +1212.3 / +39.1 | 0 | 0 / 0 | 3 min 11 s | 1.95 | `make -C syn pnr-unit UNIT=nb_ttc` |
+| `nb_sort` | `88a28dd` | 12,961 | none | 2,053 | not recorded | +1023.0 / +17.5 | +1429.8 / +24.9 | 0 | 0 / 0 | 1 h 6 min 41 s | 8.82 | `make -C syn pnr-unit UNIT=nb_sort` |
+| `nb_mon` | `d7e7e0d` | 21,656 | none | 3,375 | not recorded | +340.8 / +45.9 | +865.3 / +20.6 | 0 | 0 / 0 | 1 h 11 min 57 s | 9.09 | `make -C syn pnr-unit UNIT=nb_mon` |
+| `nb_csr` | `4d75d38` | 9,586 | none | 1,144 | 47.2 % | +586.4 / +43.4 | +1003.6 / +39.9 | 0 | 0 / 0 | 14 min 42 s | 3.75 | `make -C syn pnr-unit UNIT=nb_csr` |
+| `nb_acc` | `4d75d38` | 10,392 | none | 1,347 | 41.3 % | +627.3 / +55.9 | +1250.5 / +40.2 | 0 | 0 / 0 | 17 min 21 s | 4.21 | `make -C syn pnr-unit UNIT=nb_acc` |
+| `nb_tree_engine` (block) | `85b5af7` | 48,492 | none | 7,576 | 42.7 % | +621.0 / +12.5 | +1429.9 / +24.8 | 0 | 0 / 0 | 1 h 10 min 8 s | 17.94 | `make -C syn pnr-unit UNIT=nb_tree` |
+| `nb_feat_pair` (block) | `4d75d38` | 14,439 | none | 1,789 | 40.1 % | +809.4 / +35.3 | +1447.6 / +30.4 | 0 | 0 / 0 | 20 min 0 s | 5.24 | `make -C syn harden UNIT=nb_feat_pair VARIANT=block` |
+| `nb_feat_mht` (block) | `4d75d38` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 14 min 50 s | 5.54 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
+| `nb_feat_sine` (block) | `4d75d38` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 28 min 31 s | 7.01 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
+| `nb_tree`, 32 trees, missed | `a897895` | not reached | 8 `nb_tree_engine` | not reached | not recorded | not recorded | not reached | not reached | not reached | stopped after 72 min | not recorded | `make -C syn pnr-unit UNIT=nb_tree` |
+| `nb_mdl`, missed | `8308411` | 20,871 | 16 `fakeram7_256x32` | 2,912 | 40.5 % | +680.0 / +36.5 | +1086.2 / +16.9 | 0 | 3 / not recorded | 2 h 19 min | 12.27 | `make -C syn pnr-unit UNIT=nb_mdl` |
+| `nb_spy`, missed | `0ca5459` | not reached | 8 `fakeram7_256x256`, 6 `fakeram7_256x32` | not reached | 30 % (floorplan) | +709.3 after clock tree synthesis / not reached | not reached | not reached | not reached | stopped after 2 h | not recorded | `make -C syn pnr-unit UNIT=nb_spy` |
 
 Figures marked as earlier RTL were measured on a copy that has changed
 since, as the known issues describe. Coverage is counted as
@@ -136,14 +146,16 @@ bench copy apart.
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- Layout (`make pnr`) is not complete. `nb_ttc`, `nb_csr` and `nb_acc`
-  passed on the present RTL, and so did the blocks `nb_feat_pair`,
-  `nb_feat_mht` and `nb_feat_sine` of `nb_feat`. The tree engine block
-  passed on the present RTL but for a wrapped line, comments, the layout
-  of an assertion and a cover point. `nb_sort` was laid out on an earlier
-  copy that differs from the present one in names, constants and a cover
-  point. `nb_mon` was laid out on a copy whose logic has changed since, so
-  it must be laid out again. `nb_lnk`, `nb_dec` and `nb_feat` have not
+- Layout (`make pnr`) is not complete. `nb_ttc` and `nb_acc` passed on
+  the present RTL, and so did the blocks `nb_feat_pair`, `nb_feat_mht`
+  and `nb_feat_sine` of `nb_feat`. Three more passed on RTL that has
+  changed since only in names or in lines that are not logic, so their
+  figures stand without a new run: `nb_csr` (its range compare is now the
+  package function `addr_in_range`, with the same expression), the tree
+  engine block (a wrapped line, comments, assertions and a cover point)
+  and `nb_sort` (assertion names, lint waivers, comments and a cover
+  point). `nb_mon` was laid out on a copy whose logic has changed since,
+  so it must be laid out again. `nb_lnk`, `nb_dec` and `nb_feat` have not
   been laid out, nor `nb_sort` as a block of `nb_feat`.
 - `nb_tree` at 32 trees has not passed in two attempts around 8 routed
   engines. The first stopped in clock tree synthesis with -237.7 ps of
@@ -155,22 +167,25 @@ by a test or by reasoning, with its reason.
   repaired (220 endpoints from -34.7 ps, +14.1 ps left), and was stopped
   in global routing with overflow left after 14 of its 30 extra
   iterations. Where the overflow lies has not been analyzed.
-- `nb_mdl` and `nb_spy` have not passed, and their two further attempts
-  have not been run, because neither fits beside the 19 GB detailed
-  routing of the tree engine. The best layout of `nb_mdl` routed with no
-  violation and positive slack (WC +680.0 / +36.5 ps, BC +1086.2 /
-  +16.9 ps) but failed the check on three maximum-slew violations of at
-  most 1.1 ps, and its logic has changed since. Its later attempts, with
-  slew and load repaired 10 % inside their limits, were each stopped in
-  detailed routing by the machine's out-of-memory handler while other jobs
-  shared the machine. The payload register of `nb_spy` failed hold from
-  its input port behind a clock gate. It now takes the port on the
-  ungated clock, and the layout of that RTL passed clock tree synthesis
-  with hold repaired. After global routing, the write data of the payload
-  macros were short of hold behind that register (worst -87.9 ps,
-  repaired to -46.6 ps when the run ended), so the run did not finish, and
-  the spy registers have changed since. The implementation results
-  (Layout) give the figures and the RTL of each run.
+- `nb_mdl` has not passed. Its best layout routed with no violation and
+  positive slack (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but failed
+  the check on three maximum-slew violations of at most 1.1 ps, and its
+  logic has changed since (the `MODEL_DATA` write refusal is now
+  registered). Its later attempts, with slew and load repaired 10 % inside
+  their limits, were each stopped in detailed routing by the machine's
+  out-of-memory handler while other jobs shared the machine.
+  nb_mdl: result of the present attempt to be added
+- `nb_spy` has not passed in its two attempts with the present floorplan
+  (6 um macro halos, 30 % utilization). In the first, hold repair in
+  clock tree synthesis stopped at its buffer limit with -56.3 ps left on
+  the payload register, which took the input port on a gated clock. That
+  register now takes the port on the ungated clock. The second attempt,
+  on that RTL, passed clock tree synthesis with hold repaired, but after
+  global routing the write data of the payload macros were short of hold
+  behind that register (worst -87.9 ps), and hold repair had brought them
+  to -46.6 ps when the run ended, before detailed routing. The spy
+  registers have changed since. The implementation results (Layout) give
+  the figures and the RTL of each run.
 - The synthesis figures of the units, the tree engine and the tops were
   measured on an earlier copy of the RTL, and the implementation results
   (Synthesis) list the changes since. A flat synthesis of a top at 128
