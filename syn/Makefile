@@ -50,7 +50,7 @@ PNR_ORFS = $(ORFS) $(if $(pnr_blocks_$(UNIT)),HARD_BLOCKS='$(pnr_blocks_$(UNIT))
 TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
 .PHONY: synth pnr synth-unit pnr-unit pnr-check check-unit synth-engine harden netlist gate gate-obj \
-  gate-top clean
+  gate-top congestion clean
 
 synth:
 	@for top in $(TOPS); do \
@@ -128,6 +128,19 @@ endif
 
 pnr-check: check-unit
 	$(PNR_ORFS) $(TIMING) TIMING_STAGE=final RUN_LOG_NAME_STEM=timing_final
+
+# The global router writes a congestion report every fifth extra iteration.
+# This sums the overflow of one of them by region and by the source of each
+# net, on the database that the router read.
+OPENROAD ?= openroad
+ITERATION ?= 10
+congestion: PARAMS = $(pnr_params_$(UNIT))
+congestion: check-unit
+	@nickname=$(UNIT)$$(echo '$(if $(strip $(PARAMS)),_$(strip $(PARAMS)))' | tr -d ' '); \
+	variant=$(if $(pnr_blocks_$(UNIT)),hier,base); \
+	ODB=$(RESULTS)/$$nickname/$$variant/4_cts.odb \
+	REPORT=$(WORK)/reports/asap7/$$nickname/$$variant/congestion-$(ITERATION).rpt \
+	$(OPENROAD) -no_init -exit $(SYN_DIR)/congestion.tcl
 
 # gate-level checks at reduced sizes. They take the netlists whatever their
 # slack, which synth-unit reports.
