@@ -166,7 +166,13 @@ by a test or by reasoning, with its reason.
   with cell rows below each. It passed clock tree synthesis with hold
   repaired (220 endpoints from -34.7 ps, +14.1 ps left), and was stopped
   in global routing with overflow left after 14 of its 30 extra
-  iterations. Where the overflow lies has not been analyzed.
+  iterations. The overflow lies at the west end of the engine array, on
+  the feature vector (94 % of the crossings): 859 of the 1,024 feature
+  pins of the engine face west, the feature bits cross the engines on M6,
+  the one horizontal layer over them, and the pin placer put the feature
+  and row data ports on the same edge. A third arrangement (engines in
+  three rows with 50 um channels, or the feature pins moved to a channel
+  edge with the engine hardened again) has not been run.
 - `nb_mdl` has not passed. Its best layout routed with no violation and
   positive slack (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but failed
   the check on three maximum-slew violations of at most 1.1 ps, and its
