@@ -108,8 +108,8 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps, engine as a macro (earlier RTL) | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +584.0 ps (earlier RTL) | `make -C syn synth-unit` |
 | Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, the tree engine and three blocks of `nb_feat` passed. `nb_tree`, `nb_mdl` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
-| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 (RTL of `93ab6d3`) | `make -C syn gate-obj` |
-| Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass (RTL of `55f068a`) | `make -C syn gate-top` |
+| Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` |
+| Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` |
 | Code coverage | 90 % of lines and of branches, every cover point | lines 92.5 % (1,085 of 1,173), branches 96.1 % (1,445 of 1,504), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 62 rows: 57 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding, fold sequence | 26 of 26 proved, 3 of 3 reach tasks reached, concurrent forms pass in 55 of 55 simulation runs | `make formal` |
@@ -197,18 +197,12 @@ by a test or by reasoning, with its reason.
   (Synthesis) list the changes since. A flat synthesis of a top at 128
   trees (about 1.8 million cells) has not been run, because `make synth`
   keeps the tree engine as its own module.
-- The gate-level runs are not on the current RTL. `make -C syn gate-top`
-  passed on the RTL with the link status clear in the access cycle, before
-  the monitor and sine table answers loaded in the setup phase, the `nb_dec`
-  data flops lost their reset, the spy payload register moved to the
-  ungated clock and the signals were renamed. `make -C syn gate-obj` last
-  passed on an earlier copy, and its benches have since been changed to
-  share their clock, idle inputs and register access, which was only
-  compiled. The top-level testbench runs on a netlist only in the tower
-  build at 4 trees, with the three sequential ASAP7 cells replaced by
-  models written from their liberty functions, because Verilator 5.052
-  simulates the platform's flop models wrongly once an asynchronous reset
-  has changed.
+- The top-level testbench runs on a netlist only in the tower build at 4
+  trees, with the three sequential ASAP7 cells replaced by models written
+  from their liberty functions, because Verilator 5.052 simulates the
+  platform's flop models wrongly once an asynchronous reset has changed.
+  The object build runs on its netlist only in the reset and event runs of
+  `make -C syn gate-obj`.
 - `make test` runs the top-level tests at 128 trees only. The tests that
   were added with the exact-cycle cases ran at 4 or 8 trees as well, and
   the others at 4, 8 and 32 trees, in runs outside CI (the verification
