@@ -51,3 +51,4 @@ TOP_TESTS += top:restart_edges
 TOP_TESTS += top:spy_play_start_cycle
 TOP_TESTS += top:cause_clear_end
 TOP_TESTS += top:sine_readback
+TOP_TESTS += top:reenable_counters

@@ -39,3 +39,4 @@ TOP_TESTS += top_twr:status_edges
 TOP_TESTS += top_twr:restart_edges
 TOP_TESTS += top_twr:spy_play_start_cycle
 TOP_TESTS += top_twr:cause_clear_end
+TOP_TESTS += top_twr:reenable_counters
