@@ -222,6 +222,15 @@ by a test or by reasoning, with its reason.
   `nb_spy`, the tower-build decision delays, a readout followed by a
   playback of one capture, and the path from the spy to `nb_dec` are
   checked only in simulation.
+- With a quiet window that covers every crossing of the orbit, a
+  playback hands over no entry and ends only on `STOP` or an `ENABLE`
+  clear, and a pending commit waits and aborts at every orbit end while it
+  runs. The specification allows both.
+- Resyncs that repeat faster than `RESYNC_DELAY` keep replacing the
+  scheduled restart, so no restart takes effect and no commit copy starts
+  while they last, as the specification gives.
+- The `orbit_lsb` field of the event tag is formed by `nb_lnk` and carried
+  with the event, but no unit reads it.
 - A spy readout cannot be cancelled: a consumer that never asserts
   `spy_tready_i` keeps `ARM`, `READ` and `PLAY` refused until reset. The
   specification says a readout runs to its last beat.
