@@ -277,16 +277,24 @@ reader that takes the wrong index, half, bank or word of an entry gets
 data that differs from the entry for some choice of contents.
 
 The reference in the harness is written from the spy section of the
-interface specification. It keeps ``STOP_ON_ERROR``, ``SPY_START`` and
-``SPY_LEN`` with their reset values and judges each access by the state
-of its setup cycle. A ``SPY_CTRL`` write is refused when it sets more than
+interface specification. Its register rules are one module,
+``formal/nb_spy_regs_ref.sv``, which the ring form uses as well, so the
+proof and the simulation check the same rules. The module keeps
+``STOP_ON_ERROR``, ``SPY_START``, ``SPY_LEN`` and the committed bit with
+their reset values and judges each access by the state of its setup
+cycle. It registers the refusal and the read data on the setup strobe
+that ``nb_csr`` gives the spy, and holds them to the completion cycle.
+A ``SPY_CTRL`` write is refused when it sets more than
 one of ``ARM``, ``STOP``, ``READ`` and ``PLAY``, when ``ARM`` is written
 while a readout or playback runs, when ``READ`` or ``PLAY`` is written
 while the capture is not stopped, while a readout or playback runs or
 with a range that ``SPY_START`` and ``SPY_LEN`` do not allow, and when
 ``PLAY`` is written while the run is stopped. A ``SPY_LEN`` write whose
 bits 9:0 are 0 or above 512 is refused, and so is any access to another
-address. An accepted write acts in its completion cycle.
+address. An accepted write acts in its completion cycle. ``ARM`` clears
+the committed bit, and a completed commit sets it. The registered answer
+belongs to an access only when its request follows a setup strobe, which
+the proof assumes of the register port and the ring form asserts.
 
 ``ARM`` empties the ring and captures the live events read after its
 access cycle, ``STOP`` ends the capture after the event read in its own
@@ -611,8 +619,9 @@ assertions with the project macros and binds them into ``nb_core``,
 ``nb_csr``, ``nb_ttc``, ``nb_tree``, ``nb_fsel``, ``nb_tree_engine``,
 ``nb_tree_bank``, ``nb_acc``, ``nb_dec``, ``nb_dec_delay`` and ``nb_spy``. The in-flight bookkeeping of
 the core checks is one module, ``formal/nb_core_flight.sv``, shared by the
-proof and the concurrent form, and the reference functions of the
-datapath are in ``formal/nb_formal_pkg.sv``, shared in the same way. In
+proof and the concurrent form. The register rules of the spy
+(``formal/nb_spy_regs_ref.sv``) and the reference functions of the
+datapath (``formal/nb_formal_pkg.sv``) are shared in the same way. In
 simulation the delay assertion applies once ``OUT_DELAY`` has held for 64
 cycles, and from reset on. The tree row check of the epoch proof has its
 concurrent form in ``nb_tree`` itself (``bank_idle_when_written``). The
@@ -648,13 +657,13 @@ that contain ``nb_csr``.
 The ring form is bound into ``nb_spy`` and is stronger than its proof,
 because its reference keeps every entry of the ring instead of one watched
 entry. It checks the refusal, read data, commands and settings of every
-register access, the entry count, ``SPY_FIRST``, ``stopped``, ``reading``
-and ``playing``, the ownership of the ring at the write register of
-``nb_spy`` as well as at the capture, the range of every ring read, every
-readout beat, every hand-over and every due vector. It reads the
-refusal from the state of the cycle before the request, as the unit
-does, so it applies to the held setup phases of the ``held_setup`` test
-as well.
+register access, the committed bit, the entry count, ``SPY_FIRST``,
+``stopped``, ``reading`` and ``playing``, the ownership of the ring at
+the write register of ``nb_spy`` as well as at the capture, the range of
+every ring read, every readout beat, every hand-over and every due
+vector. A held setup phase raises the setup strobe in every cycle, so
+the answer of its last cycle stands, and the register checks apply to
+the ``held_setup`` test as well.
 
 ``formal/sva.sh`` builds seven benches with the assertions bound in, each
 with its C++ at ``-O0`` whatever its ``copt`` file asks for, because

@@ -816,6 +816,7 @@ module nb_spy_ring_sva
     input tag_t                            event_tag_i,
     input decision_t                       dec_i,
     input algo_vec_t                       due_i,
+    input logic                            reg_setup_i,
     input logic                            reg_req_i,
     input logic                            reg_write_i,
     input logic       [  ApbAddrWidth-1:0] reg_addr_i,
@@ -830,6 +831,7 @@ module nb_spy_ring_sva
     input spy_index_t                      start,
     input spy_count_t                      len,
     input logic                            stopped,
+    input logic                            committed,
     input spy_count_t                      count,
     input spy_index_t                      first,
     input logic                            payload_we,
@@ -859,11 +861,6 @@ module nb_spy_ring_sva
   localparam int unsigned EntryBeats = 18;
   localparam int unsigned BeatWidth = 64;
   localparam int unsigned PayloadBeats = PayloadWidth / BeatWidth;
-  localparam logic [ApbAddrWidth-1:0] SpyCtrlAddr = ApbAddrWidth'('hA00);
-  localparam logic [ApbAddrWidth-1:0] SpyStatusAddr = ApbAddrWidth'('hA04);
-  localparam logic [ApbAddrWidth-1:0] SpyFirstAddr = ApbAddrWidth'('hA08);
-  localparam logic [ApbAddrWidth-1:0] SpyStartAddr = ApbAddrWidth'('hA0C);
-  localparam logic [ApbAddrWidth-1:0] SpyLenAddr = ApbAddrWidth'('hA10);
 
   typedef struct packed {
     crossing_t  crossing;
@@ -894,24 +891,23 @@ module nb_spy_ring_sva
   spy_count_t                     range_len_q;
   spy_count_t                     done_q;
   logic       [              4:0] beat_q;
-  logic                           stop_on_error_q;
-  spy_index_t                     start_q;
-  spy_count_t                     len_q;
-  logic                           committed_q;
-  logic                           refused_q;
-  logic       [ ApbDataWidth-1:0] rdata_q;
-  payload_t                       ring_payload    [SpyEntries];
-  entry_t                         ring_entry      [SpyEntries];
+  payload_t                       ring_payload      [SpyEntries];
+  entry_t                         ring_entry        [SpyEntries];
 
   spy_count_t                     ref_count;
   spy_index_t                     ref_first;
   logic                           capture;
   logic                           busy;
-  logic                           accepted;
   logic                           arm_cmd;
   logic                           stop_cmd;
   logic                           read_cmd;
   logic                           play_cmd;
+  logic                           ref_stop_on_error;
+  spy_index_t                     ref_start;
+  spy_count_t                     ref_len;
+  logic                           ref_committed;
+  logic                           ref_refused;
+  logic       [ ApbDataWidth-1:0] ref_rdata;
 
   assign ref_count = full_q ? spy_count_t'(SpyEntries) : spy_count_t'(next_q);
   assign ref_first = full_q ? next_q : '0;
@@ -939,87 +935,33 @@ module nb_spy_ring_sva
   endfunction
 
   // register rules, judged in the setup cycle
-  logic [              3:0] commands;
-  logic                     ctrl_refused;
-  logic [SpyCountWidth-1:0] len_field;
-  logic                     setup_refused;
-  logic [ ApbDataWidth-1:0] setup_rdata;
-
-  assign commands  = {reg_wdata_i[4], reg_wdata_i[3], reg_wdata_i[1], reg_wdata_i[0]};
-  assign len_field = reg_wdata_i[SpyCountWidth-1:0];
-
-  always_comb begin
-    ctrl_refused = $countones(commands) > 1;
-    if (reg_wdata_i[0] && busy) begin
-      ctrl_refused = 1'b1;
-    end
-    if ((reg_wdata_i[3] || reg_wdata_i[4])
-        && (!stopped_q || busy || (len_q == '0) || (spy_count_t'(start_q) >= ref_count)
-            || (len_q > ref_count))) begin
-      ctrl_refused = 1'b1;
-    end
-    if (reg_wdata_i[4] && !running_i) begin
-      ctrl_refused = 1'b1;
-    end
-    setup_refused = 1'b0;
-    setup_rdata   = '0;
-    case (reg_addr_i)
-      SpyCtrlAddr: begin
-        setup_refused  = reg_write_i && ctrl_refused;
-        setup_rdata[2] = stop_on_error_q;
-      end
-      SpyStatusAddr: begin
-        setup_rdata[0] = open_q;
-        setup_rdata[1] = stopped_q;
-        setup_rdata[2] = reading_q;
-        setup_rdata[3] = playing_q;
-        setup_rdata[4] = committed_q;
-        setup_rdata[16+:SpyCountWidth] = ref_count;
-      end
-      SpyFirstAddr: setup_rdata[SpyIndexWidth-1:0] = ref_first;
-      SpyStartAddr: setup_rdata[SpyIndexWidth-1:0] = start_q;
-      SpyLenAddr: begin
-        setup_refused = reg_write_i
-            && ((len_field == '0) || (len_field > spy_count_t'(SpyEntries)));
-        setup_rdata[SpyCountWidth-1:0] = len_q;
-      end
-      default: setup_refused = 1'b1;
-    endcase
-  end
-
-  assign accepted = reg_req_i && reg_write_i && !refused_q;
-  assign arm_cmd  = accepted && (reg_addr_i == SpyCtrlAddr) && reg_wdata_i[0];
-  assign stop_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && reg_wdata_i[1];
-  assign read_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && reg_wdata_i[3];
-  assign play_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && reg_wdata_i[4];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q       <= 1'b0;
-      rdata_q         <= '0;
-      stop_on_error_q <= 1'b1;
-      start_q         <= '0;
-      len_q           <= '0;
-      committed_q     <= 1'b0;
-    end else begin
-      refused_q <= setup_refused;
-      rdata_q   <= setup_rdata;
-      if (accepted && (reg_addr_i == SpyCtrlAddr)) begin
-        stop_on_error_q <= reg_wdata_i[2];
-      end
-      if (accepted && (reg_addr_i == SpyStartAddr)) begin
-        start_q <= reg_wdata_i[SpyIndexWidth-1:0];
-      end
-      if (accepted && (reg_addr_i == SpyLenAddr)) begin
-        len_q <= len_field;
-      end
-      if (arm_cmd) begin
-        committed_q <= 1'b0;
-      end else if (commit_done_i) begin
-        committed_q <= 1'b1;
-      end
-    end
-  end
+  nb_spy_regs_ref u_regs_ref (
+      .clk_i,
+      .rst_ni,
+      .running_i,
+      .commit_done_i,
+      .reg_setup_i,
+      .reg_req_i,
+      .reg_write_i,
+      .reg_addr_i,
+      .reg_wdata_i,
+      .capturing_i    (open_q),
+      .stopped_i      (stopped_q),
+      .reading_i      (reading_q),
+      .playing_i      (playing_q),
+      .count_i        (ref_count),
+      .first_i        (ref_first),
+      .refused_o      (ref_refused),
+      .rdata_o        (ref_rdata),
+      .arm_o          (arm_cmd),
+      .stop_o         (stop_cmd),
+      .read_o         (read_cmd),
+      .play_o         (play_cmd),
+      .stop_on_error_o(ref_stop_on_error),
+      .start_o        (ref_start),
+      .len_o          (ref_len),
+      .committed_o    (ref_committed)
+  );
 
   // capture, every entry of the ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1045,7 +987,7 @@ module nb_spy_ring_sva
         armed_q   <= 1'b1;
         stopped_q <= 1'b0;
       end else begin
-        if (stop_cmd || (capture && stop_on_error_q && (event_tag_i.cause != '0))) begin
+        if (stop_cmd || (capture && ref_stop_on_error && (event_tag_i.cause != '0))) begin
           open_q <= 1'b0;
         end
         if (capture) begin
@@ -1164,8 +1106,8 @@ module nb_spy_ring_sva
       range_len_q   <= '0;
       done_q        <= '0;
     end else if (read_cmd || play_cmd) begin
-      range_start_q <= start_q;
-      range_len_q   <= len_q;
+      range_start_q <= ref_start;
+      range_len_q   <= ref_len;
       done_q        <= '0;
     end else if ((transfer && (beat_q == 5'(EntryBeats - 1))) || handover) begin
       done_q <= done_q + 1'b1;
@@ -1177,11 +1119,12 @@ module nb_spy_ring_sva
   assign ring_read = (read_payload != '0) || read_decision || play_read;
 
   // register port
-  `NB_ASSERT(SpyRefusal, reg_req_i |-> reg_err_o == refused_q)
-  `NB_ASSERT(SpyReadData, reg_req_i && !reg_write_i |-> reg_rdata_o == rdata_q)
+  `NB_ASSERT(SpyRefusal, reg_req_i |-> reg_err_o == ref_refused)
+  `NB_ASSERT(SpyReadData, reg_req_i && !reg_write_i |-> reg_rdata_o == ref_rdata)
   `NB_ASSERT(SpyCommands,
              {arm_go, stop_go, read_go, play_go} == {arm_cmd, stop_cmd, read_cmd, play_cmd})
-  `NB_ASSERT(SpySettings, {stop_on_error, start, len} == {stop_on_error_q, start_q, len_q})
+  `NB_ASSERT(SpySettings, {stop_on_error, start, len} == {ref_stop_on_error, ref_start, ref_len})
+  `NB_ASSERT(SpyCommitted, committed == ref_committed)
 
   // capture
   `NB_ASSERT(SpyCount, count == ref_count)
@@ -1456,6 +1399,7 @@ bind nb_spy nb_spy_ring_sva #(
     .event_tag_i,
     .dec_i,
     .due_i,
+    .reg_setup_i,
     .reg_req_i,
     .reg_write_i,
     .reg_addr_i,
@@ -1470,6 +1414,7 @@ bind nb_spy nb_spy_ring_sva #(
     .start,
     .len,
     .stopped,
+    .committed,
     .count,
     .first,
     .payload_we,

@@ -359,9 +359,9 @@ module nb_spy_ring_fv
   logic                           stop_cmd;
   logic                           read_cmd;
   logic                           play_cmd;
-  logic                           spy_stop_on_error_q;
-  spy_index_t                     spy_start_q;
-  spy_count_t                     spy_len_q;
+  logic                           ref_stop_on_error;
+  spy_index_t                     ref_start;
+  spy_count_t                     ref_len;
 
   // reference ring, from the capture rules of the specification: an event read while the
   // capture is open goes to the next index, the ring holds at most SpyEntries and then the
@@ -408,7 +408,7 @@ module nb_spy_ring_fv
         pending_q       <= '0;
         watch_pending_q <= '0;
       end else begin
-        if (stop_cmd || (capture && spy_stop_on_error_q && (event_tag_i.cause != '0))) begin
+        if (stop_cmd || (capture && ref_stop_on_error && (event_tag_i.cause != '0))) begin
           open_q <= 1'b0;
         end
         if (capture) begin
@@ -537,112 +537,47 @@ module nb_spy_ring_fv
     end
   end
 
-  // Register rules of the specification. A write is accepted or refused by the state of its
-  // setup cycle and acts in its completion cycle.
+  // register rules of the specification
   localparam logic [ApbAddrWidth-1:0] SpyCtrlAddr = ApbAddrWidth'('hA00);
-  localparam logic [ApbAddrWidth-1:0] SpyStatusAddr = ApbAddrWidth'('hA04);
-  localparam logic [ApbAddrWidth-1:0] SpyFirstAddr = ApbAddrWidth'('hA08);
-  localparam logic [ApbAddrWidth-1:0] SpyStartAddr = ApbAddrWidth'('hA0C);
-  localparam logic [ApbAddrWidth-1:0] SpyLenAddr = ApbAddrWidth'('hA10);
 
-  logic                     write_arm;
-  logic                     write_stop;
-  logic                     write_read;
-  logic                     write_play;
-  logic                     several_commands;
-  logic                     range_refused;
-  logic                     reader_busy;
-  logic                     ctrl_refused;
-  logic [SpyCountWidth-1:0] len_field;
-  logic                     len_refused;
-  logic                     mapped;
-  logic                     setup_refused;
-  logic [ ApbDataWidth-1:0] setup_rdata;
-  logic                     refused_q;
-  logic [ ApbDataWidth-1:0] expect_rdata_q;
-  logic                     accepted;
-  logic                     ref_committed_q;
+  logic                    write_read;
+  logic                    write_play;
+  logic                    reader_busy;
+  logic                    refused;
+  logic [ApbDataWidth-1:0] expect_rdata;
+  logic                    ref_committed;
 
-  assign write_arm = reg_wdata_i[0];
-  assign write_stop = reg_wdata_i[1];
-  assign write_read = reg_wdata_i[3];
-  assign write_play = reg_wdata_i[4];
-  assign several_commands = (3'(write_arm) + 3'(write_stop) + 3'(write_read) + 3'(write_play))
-      > 3'd1;
+  assign write_read  = reg_wdata_i[3];
+  assign write_play  = reg_wdata_i[4];
   assign reader_busy = ref_reading_q || ref_playing_q;
-  assign range_refused = (spy_len_q == '0) || (spy_count_t'(spy_start_q) >= ref_count)
-      || (spy_len_q > ref_count);
-  assign ctrl_refused = several_commands || (write_arm && reader_busy)
-      || ((write_read || write_play) && (!stopped_q || reader_busy || range_refused))
-      || (write_play && !running_i);
-  assign len_field = reg_wdata_i[SpyCountWidth-1:0];
-  assign len_refused = (len_field == '0) || (len_field > spy_count_t'(SpyEntries));
-  assign mapped = (reg_addr_i == SpyCtrlAddr) || (reg_addr_i == SpyStatusAddr)
-      || (reg_addr_i == SpyFirstAddr) || (reg_addr_i == SpyStartAddr)
-      || (reg_addr_i == SpyLenAddr);
-  assign setup_refused = !mapped
-      || (reg_write_i && (reg_addr_i == SpyCtrlAddr) && ctrl_refused)
-      || (reg_write_i && (reg_addr_i == SpyLenAddr) && len_refused);
 
-  always_comb begin
-    setup_rdata = '0;
-    case (reg_addr_i)
-      SpyCtrlAddr: setup_rdata[2] = spy_stop_on_error_q;
-      SpyStatusAddr: begin
-        setup_rdata[0] = open_q;
-        setup_rdata[1] = stopped_q;
-        setup_rdata[2] = ref_reading_q;
-        setup_rdata[3] = ref_playing_q;
-        setup_rdata[4] = ref_committed_q;
-        setup_rdata[16+:SpyCountWidth] = ref_count;
-      end
-      SpyFirstAddr: setup_rdata[SpyIndexWidth-1:0] = ref_first;
-      SpyStartAddr: setup_rdata[SpyIndexWidth-1:0] = spy_start_q;
-      SpyLenAddr: setup_rdata[SpyCountWidth-1:0] = spy_len_q;
-      default: ;
-    endcase
-  end
-
-  // the answer is decided in the setup cycle and held to the completion cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q      <= 1'b0;
-      expect_rdata_q <= '0;
-    end else if (reg_setup_i) begin
-      refused_q      <= setup_refused;
-      expect_rdata_q <= setup_rdata;
-    end
-  end
-
-  assign accepted = reg_req_i && reg_write_i && !refused_q;
-  assign arm_cmd  = accepted && (reg_addr_i == SpyCtrlAddr) && write_arm;
-  assign stop_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && write_stop;
-  assign read_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && write_read;
-  assign play_cmd = accepted && (reg_addr_i == SpyCtrlAddr) && write_play;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spy_stop_on_error_q <= 1'b1;
-      spy_start_q         <= '0;
-      spy_len_q           <= '0;
-      ref_committed_q     <= 1'b0;
-    end else begin
-      if (accepted && (reg_addr_i == SpyCtrlAddr)) begin
-        spy_stop_on_error_q <= reg_wdata_i[2];
-      end
-      if (accepted && (reg_addr_i == SpyStartAddr)) begin
-        spy_start_q <= reg_wdata_i[SpyIndexWidth-1:0];
-      end
-      if (accepted && (reg_addr_i == SpyLenAddr)) begin
-        spy_len_q <= len_field;
-      end
-      if (arm_cmd) begin
-        ref_committed_q <= 1'b0;
-      end else if (commit_done_i) begin
-        ref_committed_q <= 1'b1;
-      end
-    end
-  end
+  nb_spy_regs_ref u_regs_ref (
+      .clk_i,
+      .rst_ni,
+      .running_i,
+      .commit_done_i,
+      .reg_setup_i,
+      .reg_req_i,
+      .reg_write_i,
+      .reg_addr_i,
+      .reg_wdata_i,
+      .capturing_i    (open_q),
+      .stopped_i      (stopped_q),
+      .reading_i      (ref_reading_q),
+      .playing_i      (ref_playing_q),
+      .count_i        (ref_count),
+      .first_i        (ref_first),
+      .refused_o      (refused),
+      .rdata_o        (expect_rdata),
+      .arm_o          (arm_cmd),
+      .stop_o         (stop_cmd),
+      .read_o         (read_cmd),
+      .play_o         (play_cmd),
+      .stop_on_error_o(ref_stop_on_error),
+      .start_o        (ref_start),
+      .len_o          (ref_len),
+      .committed_o    (ref_committed)
+  );
 
   // The readout task has no playback and the playback task no readout, so there a PLAY or READ
   // is written only while the other reader runs, where it must be refused.
@@ -660,21 +595,20 @@ module nb_spy_ring_fv
   always_comb begin
     if (rst_ni && started_q) begin
       if (reg_req_i) begin
-        refusal_matches : assert (reg_err == refused_q);
+        refusal_matches : assert (reg_err == refused);
         if (!reg_write_i) begin
-          read_data_matches : assert (reg_rdata == expect_rdata_q);
+          read_data_matches : assert (reg_rdata == expect_rdata);
         end
       end
       commands_match :
       assert ((arm_go == arm_cmd) && (stop_go == stop_cmd) && (read_go == read_cmd)
           && (play_go == play_cmd));
       settings_match :
-      assert ((stop_on_error == spy_stop_on_error_q) && (start == spy_start_q)
-          && (len == spy_len_q));
-      committed_matches : assert (committed == ref_committed_q);
+      assert ((stop_on_error == ref_stop_on_error) && (start == ref_start) && (len == ref_len));
+      committed_matches : assert (committed == ref_committed);
       if (live_q) begin
         helper_register_answer :
-        assert ((u_regs.err_q == refused_q) && (u_regs.rdata_q == expect_rdata_q));
+        assert ((u_regs.err_q == refused) && (u_regs.rdata_q == expect_rdata));
       end
     end
   end
@@ -859,8 +793,8 @@ module nb_spy_ring_fv
         beat_q        <= '0;
       end else if (read_cmd) begin
         ref_reading_q <= 1'b1;
-        range_start_q <= spy_start_q;
-        range_len_q   <= spy_len_q;
+        range_start_q <= ref_start;
+        range_len_q   <= ref_len;
         done_q        <= '0;
         beat_q        <= '0;
       end else if (transfer) begin
@@ -1065,8 +999,8 @@ module nb_spy_ring_fv
         if (play_cmd) begin
           ref_playing_q <= 1'b1;
           ref_wait_q    <= 1'b1;
-          range_start_q <= spy_start_q;
-          range_len_q   <= spy_len_q;
+          range_start_q <= ref_start;
+          range_len_q   <= ref_len;
           done_q        <= '0;
         end else begin
           if (slot_start) begin
