@@ -611,6 +611,15 @@ accepts ``PLAY`` while the run is stopped, and the ``playback`` task
 failed in its induction step. A bounded run of 18 cycles gave a
 counterexample from reset at step 12.
 
+The register rules that the ring proof shares with the ring form were
+run on a third copy, in which ``nb_spy_regs`` refuses ``READ`` and
+``PLAY`` when ``SPY_LEN`` equals the number of entries held. The
+``readout`` and ``playback`` tasks failed in their induction steps, in
+``helper_register_answer``. A bounded run of 20 cycles of the
+``readout`` task gave a counterexample from reset at step 10 in the same
+helper, and with the helper taken out of a copy of the harness, in
+``refusal_matches`` and ``commands_match``.
+
 Concurrent forms
 ----------------
 
@@ -690,7 +699,10 @@ message in its log. In the run of the results table all 55 tests passed,
 in 194 s with the builds, which started from an empty build folder. On a
 copy of the RTL whose readout beat 16 takes the error bit from the accept
 bit, a deliberate test bug, the ring form failed in
-``readout_wrap`` and ``range_edges`` with ``SpyStreamBeat``.
+``readout_wrap`` and ``range_edges`` with ``SpyStreamBeat``. On the copy
+whose ``nb_spy_regs`` refuses a range of exactly the number of entries
+held, it failed with ``SpyRefusal`` in 15 of the 22 tests of
+``unit/spy``.
 
 Limits
 ------
