@@ -107,7 +107,7 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one (earlier RTL) | `make -C syn synth-unit`, `make -C syn synth-engine` |
 | WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps, engine as a macro (earlier RTL) | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +584.0 ps (earlier RTL) | `make -C syn synth-unit` |
-| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, the tree engine and three blocks of `nb_feat` passed. `nb_tree`, `nb_mdl` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
+| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_mdl`, the tree engine and three blocks of `nb_feat` passed. `nb_tree` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` |
 | Code coverage | 90 % of lines and of branches, every cover point | lines 92.5 % (1,085 of 1,173), branches 96.1 % (1,445 of 1,504), cover points 27 of 27 | `make coverage` |
@@ -133,7 +133,7 @@ did not reach.
 | `nb_feat_mht` (block) | `4d75d38` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 14 min 50 s | 5.54 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
 | `nb_feat_sine` (block) | `4d75d38` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 28 min 31 s | 7.01 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
 | `nb_tree`, 32 trees, missed | `a897895` | not reached | 8 `nb_tree_engine` | not reached | not recorded | not recorded | not reached | not reached | not reached | stopped after 72 min | not recorded | `make -C syn pnr-unit UNIT=nb_tree` |
-| `nb_mdl`, missed | `8308411` | 20,871 | 16 `fakeram7_256x32` | 2,912 | 40.5 % | +680.0 / +36.5 | +1086.2 / +16.9 | 0 | 3 / not recorded | 2 h 19 min | 12.27 | `make -C syn pnr-unit UNIT=nb_mdl` |
+| `nb_mdl` | `0a6d5f3` | 21,099 | 16 `fakeram7_256x32` | 2,931 | 40.6 % | +709.8 / +62.4 | +1181.7 / +24.1 | 0 | 0 / 0 | 41 min 41 s | 13.06 | `make -C syn pnr-unit UNIT=nb_mdl` |
 | `nb_spy`, missed | `0ca5459` | not reached | 8 `fakeram7_256x256`, 6 `fakeram7_256x32` | not reached | 30 % (floorplan) | +709.3 after clock tree synthesis / not reached | not reached | not reached | not reached | stopped after 2 h | not recorded | `make -C syn pnr-unit UNIT=nb_spy` |
 
 Figures marked as earlier RTL were measured on a copy that has changed
@@ -146,8 +146,8 @@ bench copy apart.
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- Layout (`make pnr`) is not complete. `nb_ttc` and `nb_acc` passed on
-  the present RTL, and so did the blocks `nb_feat_pair`, `nb_feat_mht`
+- Layout (`make pnr`) is not complete. `nb_ttc`, `nb_acc` and `nb_mdl`
+  passed on the present RTL, and so did the blocks `nb_feat_pair`, `nb_feat_mht`
   and `nb_feat_sine` of `nb_feat`. Three more passed on RTL that has
   changed since only in names or in lines that are not logic, so their
   figures stand without a new run: `nb_csr` (its range compare is now the
@@ -173,14 +173,6 @@ by a test or by reasoning, with its reason.
   and row data ports on the same edge. A third arrangement (engines in
   three rows with 50 um channels, or the feature pins moved to a channel
   edge with the engine hardened again) has not been run.
-- `nb_mdl` has not passed. Its best layout routed with no violation and
-  positive slack (WC +680.0 / +36.5 ps, BC +1086.2 / +16.9 ps) but failed
-  the check on three maximum-slew violations of at most 1.1 ps, and its
-  logic has changed since (the `MODEL_DATA` write refusal is now
-  registered). Its later attempts, with slew and load repaired 10 % inside
-  their limits, were each stopped in detailed routing by the machine's
-  out-of-memory handler while other jobs shared the machine.
-  nb_mdl: result of the present attempt to be added
 - `nb_spy` has not passed in its two attempts with the present floorplan
   (6 um macro halos, 30 % utilization). In the first, hold repair in
   clock tree synthesis stopped at its buffer limit with -56.3 ps left on
