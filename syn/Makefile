@@ -50,7 +50,7 @@ PNR_ORFS = $(ORFS) $(if $(pnr_blocks_$(UNIT)),HARD_BLOCKS='$(pnr_blocks_$(UNIT))
 TIMING = run RUN_SCRIPT=$(SYN_DIR)/timing.tcl
 
 .PHONY: synth pnr synth-unit pnr-unit pnr-check check-unit synth-engine harden netlist gate gate-obj \
-  gate-top clean
+  gate-top paths clean
 
 synth:
 	@for top in $(TOPS); do \
@@ -103,6 +103,14 @@ endif
 
 netlist: check-unit
 	$(SYNTH_ORFS) synth
+
+# setup paths of a synthesized unit from FROM (input ports, or cells) to TO
+# (output ports, all endpoints unless set), the worst one to each endpoint
+FROM ?=
+TO ?=
+paths: check-unit
+	@test -n "$(FROM)" || { echo "FROM must name input ports or cells"; exit 1; }
+	$(SYNTH_ORFS) run RUN_SCRIPT=$(SYN_DIR)/paths.tcl RUN_LOG_NAME_STEM=paths FROM='$(FROM)' TO='$(TO)'
 
 # A unit with hard blocks is laid out after them, and passes when its blocks
 # and its own top level pass the checks. The top level is timed against the

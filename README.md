@@ -104,9 +104,9 @@ Gate-level runs).
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one (earlier RTL) | `make -C syn synth-unit`, `make -C syn synth-engine` |
-| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps, engine as a macro (earlier RTL) | `make synth` |
-| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +584.0 ps (earlier RTL) | `make -C syn synth-unit` |
+| WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
+| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +469.1 ps, `nb_top_twr` +822.7 ps, engine as a macro | `make synth` |
+| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +535.4 ps | `make -C syn synth-unit` |
 | Layout of `nb_ttc` | routed, no violation, no negative slack | WC +730.9 / +37.7 ps, BC +1212.3 / +39.1 ps, no violation | `make -C syn pnr-unit UNIT=nb_ttc` |
 | Layout of `nb_sort` | routed, no violation, no negative slack | WC +1023.0 / +17.5 ps, BC +1429.8 / +24.9 ps, no violation (earlier RTL) | `make -C syn pnr-unit UNIT=nb_sort` |
 | Layout of `nb_mon` | routed, no violation, no negative slack | WC +340.8 / +45.9 ps, BC +865.3 / +20.6 ps, no violation (earlier RTL) | `make -C syn pnr-unit UNIT=nb_mon` |
@@ -171,11 +171,9 @@ by a test or by reasoning, with its reason.
   repaired to -46.6 ps when the run ended), so the run did not finish, and
   the spy registers have changed since. The implementation results
   (Layout) give the figures and the RTL of each run.
-- The synthesis figures of the units, the tree engine and the tops were
-  measured on an earlier copy of the RTL, and the implementation results
-  (Synthesis) list the changes since. A flat synthesis of a top at 128
-  trees (about 1.8 million cells) has not been run, because `make synth`
-  keeps the tree engine as its own module.
+- A flat synthesis of a top at 128 trees (about 1.8 million cells) has
+  not been run, because `make synth` keeps the tree engine as its own
+  module.
 - The gate-level runs are not on the current RTL. `make -C syn gate-top`
   passed on the RTL with the link status clear in the access cycle, before
   the monitor and sine table answers loaded in the setup phase, the `nb_dec`
@@ -220,12 +218,13 @@ by a test or by reasoning, with its reason.
   `_xinit` tests, which start from random values.
 - `nb_tree` keeps the bank field of its tag copy at zero, because the bank
   travels in the fold stage register, which leaves 5 constant flops in the
-  RTL for synthesis to remove. The synthesized netlist was not checked for
-  them.
+  RTL. Synthesis removes them, in `nb_tree` at 32 trees and in both tops
+  at 128 trees.
 - The `MODEL_DATA` read data pass from the shadow macro output through
   the word and source selects of `nb_mdl` to `apb_prdata_o` in the cycle
-  in which the macro answers. No APB input is on that path, and it has
-  not been timed on the present RTL.
+  in which the macro answers. No APB input is on that path. It keeps
+  +1190.9 ps at WC in the synthesis of `nb_top_obj` at 128 trees, without
+  wires, and no layout of a top has timed it.
 - Scan test mode is not timed by the flow, which times the functional
   mode only.
 - The sine table index is not registered between `nb_feat_mht` and the
@@ -288,5 +287,8 @@ by a test or by reasoning, with its reason.
   `ttc_resync_i` pin reaches the commit start of `nb_mdl` and the `STATUS`
   answer flop through logic in the same cycle, and `restart_o` and
   `running_o` pass the enable from `nb_csr` through a gate. The layout of
-  `nb_ttc` times its part of these paths against the port budgets, but no
-  synthesis or layout of a top has timed them whole on the present RTL.
+  `nb_ttc` times its part of these paths against the port budgets. The
+  synthesis of `nb_top_obj` at 128 trees times them whole at WC without
+  wires, with +1142.1 ps into the commit start and +1364.7 ps into the
+  `STATUS` answer flop, and the same pin sets the worst path of that top
+  (+469.1 ps into the orbit counter). No layout of a top has timed them.
