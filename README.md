@@ -104,9 +104,9 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | Throughput | one event every 4 cycles | one event every 4 cycles, no event dropped | `make test` (`top:uc1`, `top_twr:uc1`) |
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
-| WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one (earlier RTL) | `make -C syn synth-unit`, `make -C syn synth-engine` |
-| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +510.7 ps, `nb_top_twr` +660.5 ps, engine as a macro (earlier RTL) | `make synth` |
-| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +584.0 ps (earlier RTL) | `make -C syn synth-unit` |
+| WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
+| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +469.1 ps, `nb_top_twr` +822.7 ps, engine as a macro | `make synth` |
+| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +535.4 ps | `make -C syn synth-unit` |
 | Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_mdl`, the tree engine and three blocks of `nb_feat` passed. `nb_tree` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` |
@@ -184,11 +184,9 @@ by a test or by reasoning, with its reason.
   to -46.6 ps when the run ended, before detailed routing. The spy
   registers have changed since. The implementation results (Layout) give
   the figures and the RTL of each run.
-- The synthesis figures of the units, the tree engine and the tops were
-  measured on an earlier copy of the RTL, and the implementation results
-  (Synthesis) list the changes since. A flat synthesis of a top at 128
-  trees (about 1.8 million cells) has not been run, because `make synth`
-  keeps the tree engine as its own module.
+- A flat synthesis of a top at 128 trees (about 1.8 million cells) has
+  not been run, because `make synth` keeps the tree engine as its own
+  module.
 - The top-level testbench runs on a netlist only in the tower build at 4
   trees, with the three sequential ASAP7 cells replaced by models written
   from their liberty functions, because Verilator 5.052 simulates the
@@ -236,12 +234,13 @@ by a test or by reasoning, with its reason.
   `_xinit` tests, which start from random values.
 - `nb_tree` keeps the bank field of its tag copy at zero, because the bank
   travels in the fold stage register, which leaves 5 constant flops in the
-  RTL for synthesis to remove. The synthesized netlist was not checked for
-  them.
+  RTL. Synthesis removes them, in `nb_tree` at 32 trees and in both tops
+  at 128 trees.
 - The `MODEL_DATA` read data pass from the shadow macro output through
   the word and source selects of `nb_mdl` to `apb_prdata_o` in the cycle
-  in which the macro answers. No APB input is on that path, and it has
-  not been timed on the present RTL.
+  in which the macro answers. No APB input is on that path. It keeps
+  +1190.9 ps at WC in the synthesis of `nb_top_obj` at 128 trees, without
+  wires, and no layout of a top has timed it.
 - Scan test mode is not timed by the flow, which times the functional
   mode only.
 - The sine table index is not registered between `nb_feat_mht` and the
@@ -304,5 +303,8 @@ by a test or by reasoning, with its reason.
   `ttc_resync_i` pin reaches the commit start of `nb_mdl` and the `STATUS`
   answer flop through logic in the same cycle, and `restart_o` and
   `running_o` pass the enable from `nb_csr` through a gate. The layout of
-  `nb_ttc` times its part of these paths against the port budgets, but no
-  synthesis or layout of a top has timed them whole on the present RTL.
+  `nb_ttc` times its part of these paths against the port budgets. The
+  synthesis of `nb_top_obj` at 128 trees times them whole at WC without
+  wires, with +1142.1 ps into the commit start and +1364.7 ps into the
+  `STATUS` answer flop, and the same pin sets the worst path of that top
+  (+469.1 ps into the orbit counter). No layout of a top has timed them.
