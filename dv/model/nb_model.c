@@ -630,11 +630,13 @@ void nbm_event(const svBitVecVal *payload, int cause, int playback, const svBitV
   int acc;
   int l;
 
-  /* enabled links keep the caller's payload, also for a missing or flagged record */
+  /* enabled links keep the caller's payload, also for a missing or flagged record. A replayed
+     event carries its captured payload whatever LINK_EN now holds, because the links that were
+     disabled at its capture are already zero in it. */
   memcpy(masked, payload, sizeof(masked));
-  if (nbm.build == BUILD_TOWER) {
+  if (!playback && nbm.build == BUILD_TOWER) {
     if (!(nbm.link_en & 1u)) memset(masked, 0, sizeof(masked));
-  } else {
+  } else if (!playback) {
     for (l = 0; l < 4; l++)
       if (!((nbm.link_en >> l) & 1u)) memset(masked + 8 * l, 0, 8 * 4);
   }

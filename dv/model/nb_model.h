@@ -60,7 +60,8 @@ void nbm_decide(const svBitVecVal *scores, int errored, int playback, const svBi
 
 /* a whole event: payload to decision, with the current epoch
    cause holds the err_cause_t bits the testbench injected (0 for a clean event)
-   scores carry no meaning before the first commit or with the model cause (bit 5) */
+   scores carry no meaning before the first commit or with the model cause (bit 5)
+   LINK_EN zeroes the disabled links of a live event, and a replay keeps its captured payload */
 void nbm_event(const svBitVecVal *payload, int cause, int playback, const svBitVecVal *due_in,
                svBitVecVal *word, svBit *accept, svBit *error, int *epoch, svBitVecVal *scores,
                svBitVecVal *due);

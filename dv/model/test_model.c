@@ -578,6 +578,8 @@ static void test_event(void) {
   nbm_reg_write(REG_LINK_EN, 0xD);
   nbm_event(payload, 0, 0, &due_in, &word, &accept, &error, &epoch, scores, &due);
   check_int("link 1 disabled score", signed18(get_bits(scores, 0, 18)), 800);
+  nbm_event(payload, 0, 1, &due_in, &word, &accept, &error, &epoch, scores, &due);
+  check_int("replay keeps the link 1 objects", signed18(get_bits(scores, 0, 18)), -800);
   nbm_event(payload, 0x10, 0, &due_in, &word, &accept, &error, &epoch, scores, &due);
   check_int("cause gives error", error, 1);
   check_int("errored event keeps scores", signed18(get_bits(scores, 0, 18)), 800);
