@@ -1451,12 +1451,10 @@ class nb_env;
   endfunction
 
   // monitor windows: run start, restart, and every mon_length orbit starts
+  // A disable leaves the window of the run open, and the next run start ends it like a restart.
+  // After reset no window is open, and mon_length is 0, so the first run start takes no snapshot.
   function void mon_slot(longint slot, bit restart_now);
-    if (slot == 0 && !restart_now) begin
-      mon_open();
-      return;
-    end
-    if (restart_now) begin
+    if (slot == 0 || restart_now) begin
       mon_close(slot);
       mon_open();
       return;
