@@ -248,7 +248,8 @@ refusal rules of the interface specification, takes the range of an
 accepted ``READ`` or ``PLAY`` when the command completes, and wraps it at
 the number of entries held. Every readout beat is compared with the entry
 that the range selects, and every replayed decision is evaluated from the
-captured entry. Every slot read while a playback runs, a skipped
+captured entry, with its payload as captured whatever ``LINK_EN`` holds at
+the replay. Every slot read while a playback runs, a skipped
 quiet-window slot included, drops its live records without an event. A
 playback ends at its last entry, at a ``SPY_CTRL.STOP`` or when
 ``CTRL.ENABLE`` is cleared, and the entries not yet read are dropped. The spy model also predicts the status cycles. It sets
@@ -267,6 +268,13 @@ cycle, and every ``SPY_FIRST`` read with the oldest entry then. The
 ``capturing`` bit is compared too, except in the setup cycles of the
 command or errored read that changes it and of the next cycle, where the
 specification gives no cycle.
+
+The testbench starts a monitor window at the run start, at every restart
+and at each orbit start that ends a window, and each start ends the window
+that is open. A window that a ``CTRL.ENABLE`` clear leaves open therefore
+ends at the next run start, with its snapshot in ``r + L - 1`` of that
+run's first read ``r``, and with none when its length is 0. No window is
+open after reset, so the first run start takes no snapshot.
 
 The testbench sets every ``INT_CAUSE`` bit in the set cycle that the
 interface specification gives for its cause (Interrupts), after the
@@ -295,7 +303,8 @@ computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
 ``status_clear_read``, ``link_clear_set``, ``cause_clear_set``,
-``cause_clear_end``, ``sine_readback``, ``restart_edges`` and the six spy
+``cause_clear_end``, ``sine_readback``, ``restart_edges``,
+``mon_run_start``, ``play_link_en`` and the six spy
 tests named below passes at 4, 8 and 32 trees, in runs outside CI with
 ``-GNUM_TREES`` added to the bench file lists. ``status_clear_read`` was
 run at 4 and 128 trees in both builds, and so were
@@ -305,7 +314,9 @@ at both sizes. ``link_clear_set`` and ``cause_clear_set`` were run at 8
 and 128 trees in both builds and gave the same results at both sizes.
 ``spy_play_start_cycle``, ``cause_clear_end`` and ``sine_readback`` were
 run at 4, 8 and 128 trees in the builds that have them, and passed at each
-size. ``restart_edges`` has been run at 128 trees only. ``make test`` runs
+size. ``mon_run_start`` and ``play_link_en`` were run at 4 and 128 trees in
+both builds and passed at both sizes. ``restart_edges`` has been run at 128
+trees only. ``make test`` runs
 them all at 128. The sizes differ in these tests:
 
 * ``uc2`` and ``uc2_resync`` use the longest window that is too short for
@@ -352,7 +363,10 @@ late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored ev
 within one orbit                               the planned set), ``top:lead3_resync``
 Use case 4: replay equality and rate counters  ``top:uc4``, ``top_twr:uc4``, ``top:uc4_mon``,
 against the model                              ``top:spy_commit``, ``top:spy_random``,
-                                               ``top_twr:spy_random``
+                                               ``top_twr:spy_random``, ``top:play_link_en``,
+                                               ``top_twr:play_link_en``,
+                                               ``top:mon_run_start``,
+                                               ``top_twr:mon_run_start``
 Use case 5: accuracy on the fitted ensemble,   ``top:uc5``
 list of differing events
 Equal pT values in the sort                    ``top:directed`` (all 16 equal, equal pairs
@@ -548,6 +562,26 @@ Test                         What it checks                                     
                              of each orbit target trees that sit on their missing HT
                              codes under that orbit's table, and every decision
                              matches the model
+``top:mon_run_start``        four runs with one-orbit monitor windows, each stopped     7.4
+                             inside a window. The window that a disable leaves open
+                             ends at the next run start with its snapshot.
+                             ``MON_SEQ`` reads the old value when set up in
+                             ``r + L - 2``, with ``r`` the first read of the run,
+                             and the new one from ``r + L - 1``, and the next
+                             window counts the events of the new run only.
+                             A window of length 0 left open ends at the next run
+                             start with no snapshot or ``MON_SNAPSHOT``. Every
+                             snapshot register is compared with the model, and
+                             ``MON_SEQ`` and ``MON_EVENTS`` with the counts that the
+                             test plans
+``top_twr:mon_run_start``    the same in the tower build                                6.3
+``top:play_link_en``         a capture with every link enabled, replayed in a new run   6
+                             with links 1 and 2 disabled, and a capture under those
+                             enables, replayed with every link enabled. Every
+                             replayed decision equals its capture, the errored one
+                             included, and the readouts hold zeros for the links
+                             disabled at the capture
+``top_twr:play_link_en``     the same in the tower build, with ``LINK_EN`` 1 and 0      4.9
 ===========================  =========================================================  =====
 
 The times of ``restart_edges`` are from a run built without coverage

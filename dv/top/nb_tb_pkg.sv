@@ -19,4 +19,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_ttc.svh"
   `include "nb_tb_tests_late.svh"
   `include "nb_tb_tests_release_review.svh"
+  `include "nb_tb_tests_release_bench.svh"
 endpackage

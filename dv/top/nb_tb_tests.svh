@@ -9,6 +9,7 @@ typedef class nb_ttc_tests;
 typedef class nb_play_start_tests;
 typedef class nb_end_clear_tests;
 typedef class nb_review_tests;
+typedef class nb_bench_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -85,7 +86,8 @@ class nb_tests;
                                                  "spy_disable_play", "link_clear_set",
                                                  "cause_clear_set", "status_edges",
                                                  "restart_edges", "spy_play_start_cycle",
-                                                 "cause_clear_end", "reenable_counters"})) begin
+                                                 "cause_clear_end", "reenable_counters",
+                                                 "mon_run_start", "play_link_en"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -140,6 +142,10 @@ class nb_tests;
       "reenable_counters": begin
         nb_review_tests review = new(env);
         review.run_review(name);
+      end
+      "mon_run_start", "play_link_en": begin
+        nb_bench_tests bench = new(env);
+        bench.run_bench(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();

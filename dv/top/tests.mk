@@ -52,3 +52,5 @@ TOP_TESTS += top:spy_play_start_cycle
 TOP_TESTS += top:cause_clear_end
 TOP_TESTS += top:sine_readback
 TOP_TESTS += top:reenable_counters
+TOP_TESTS += top:mon_run_start
+TOP_TESTS += top:play_link_en

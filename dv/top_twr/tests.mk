@@ -40,3 +40,5 @@ TOP_TESTS += top_twr:restart_edges
 TOP_TESTS += top_twr:spy_play_start_cycle
 TOP_TESTS += top_twr:cause_clear_end
 TOP_TESTS += top_twr:reenable_counters
+TOP_TESTS += top_twr:mon_run_start
+TOP_TESTS += top_twr:play_link_en
