@@ -884,7 +884,8 @@ are not counted. Counters are 32 bits wide and saturate.
 Windows are ``MON_WINDOW`` orbits long and are counted at the read. A
 window starts at the run start, at every restart, and after every
 ``MON_WINDOW`` orbit starts in the current window. An event belongs to the
-window in which it was read. When a window ends, its counts move to the
+window in which it was read. Clearing ``CTRL.ENABLE`` does not end the
+window, which stays open until the next run start ends it. When a window ends, its counts move to the
 snapshot registers, the counters restart from zero, ``MON_SEQ`` increments
 and ``MON_SNAPSHOT`` is set. The snapshot registers and ``MON_SEQ``
 change, and ``MON_SNAPSHOT`` is set, in cycle ``r + L - 1``, where ``r``
