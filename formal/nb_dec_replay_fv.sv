@@ -81,6 +81,23 @@ module nb_dec_replay_fv
       event_cut[37:20], event_cut[39:38], score_i
   ));
 
+  // The enable clear reaches the counters with the events read in the cycle of its strobe,
+  // which come here this many cycles later in the default build of the unit.
+  localparam int unsigned ReadToCut = (LatencyObj - LatDec + 1) - (LatLnk - 1);
+
+  logic [ReadToCut-1:0] enable_clear_q;
+  logic                 enable_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_clear_q <= '0;
+    end else begin
+      enable_clear_q <= {enable_clear_q[ReadToCut-2:0], counter_clear_i};
+    end
+  end
+
+  assign enable_clear = enable_clear_q[ReadToCut-1];
+
   // Registers hold from the cycle of an event's scores to the cycle after, and no counter is
   // cleared in either, because the order of a register write and an event in flight is free.
   logic cut_stage_q;
@@ -109,7 +126,7 @@ module nb_dec_replay_fv
 
   always_comb begin
     if (rst_ni && (score_valid_i || cut_stage_q)) begin
-      assume_no_clear : assume (!counter_clear_i && !prescale_clear_i[watch_q]);
+      assume_no_clear : assume (!enable_clear && !prescale_clear_i[watch_q]);
     end
     if (rst_ni && cut_stage_q) begin
       assume_registers_held :
@@ -176,7 +193,7 @@ module nb_dec_replay_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (counter_clear_i || prescale_clear_i[watch_q]) begin
+    end else if (enable_clear || prescale_clear_i[watch_q]) begin
       count_q <= '0;
     end else if (live && cut_event_q.raw) begin
       count_q <= due_expected ? '0 : count_q + 1'b1;
@@ -230,6 +247,7 @@ module nb_dec_replay_fv
   always_comb begin
     if (rst_ni) begin
       helper_count : assert (u_dec.count_q[watch_q] == count_q);
+      helper_enable_clear : assert (u_dec.enable_clear_q == enable_clear_q);
       for (int b = 0; b < NumBanks; b++) begin
         if (cut_written_q[b]) begin
           assert ((u_dec.cut_a_q[b][watch_q] == cut_q[b][17:0])

@@ -637,10 +637,13 @@ endmodule
 // due vector, prescale counters, word and accept of live and replayed events, bound into nb_dec
 // The counters follow the unit's order of a register write and an event, which the
 // specification leaves free: an event takes the prescale of the cycle after its scores, and a
-// clear in that cycle wins over its update.
+// clear in that cycle wins over its update. The enable clear comes from the read stage and
+// reaches the counters with the events read in its strobe cycle.
 module nb_dec_replay_sva
   import nb_pkg::*;
-(
+#(
+    parameter build_e Build = BuildObject
+) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
     input logic                                        score_valid_i,
@@ -661,6 +664,10 @@ module nb_dec_replay_sva
 
   typedef logic [PrescaleWidth-1:0] count_t;
 
+  // cycles from the read to the cut stage
+  localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
+  localparam int unsigned ReadToCut = (Latency - LatDec + 1) - (LatLnk - 1);
+
   // the event in the cut stage
   logic      cut_valid_q;
   logic      cut_errored_q;
@@ -679,6 +686,17 @@ module nb_dec_replay_sva
     cut_errored_q    <= score_tag_i.cause != '0;
     cut_playback_q   <= score_tag_i.playback;
     cut_stored_due_q <= playback_due_i;
+  end
+
+  // enable clear, in step with the events read in its strobe cycle
+  logic [ReadToCut-1:0] enable_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_clear_q <= '0;
+    end else begin
+      enable_clear_q <= {enable_clear_q[ReadToCut-2:0], counter_clear_i};
+    end
   end
 
   // counters, advanced by live unerrored events on their raw result, which shows at raw_o a
@@ -712,7 +730,7 @@ module nb_dec_replay_sva
       end
     end else begin
       update_q <= cut_valid_q && !cut_errored_q && !cut_playback_q;
-      clear_q  <= prescale_clear_i | {NumAlgos{counter_clear_i}};
+      clear_q  <= prescale_clear_i | {NumAlgos{enable_clear_q[ReadToCut-1]}};
       for (int a = 0; a < NumAlgos; a++) begin
         count_q[a] <= count[a];
       end
@@ -1407,7 +1425,9 @@ bind nb_dec nb_dec_select_sva u_select_sva (
     .dec_o
 );
 
-bind nb_dec nb_dec_replay_sva u_replay_sva (
+bind nb_dec nb_dec_replay_sva #(
+    .Build(Build)
+) u_replay_sva (
     .clk_i,
     .rst_ni,
     .score_valid_i,

@@ -444,7 +444,9 @@ module nb_core
   );
 
   // decision
-  nb_dec u_dec (
+  nb_dec #(
+      .Build(Build)
+  ) u_dec (
       .clk_i,
       .rst_ni              (unit_rst_n.dec),
       .score_valid_i       (score_valid),

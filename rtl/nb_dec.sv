@@ -2,7 +2,9 @@
 
 module nb_dec
   import nb_pkg::*;
-(
+#(
+    parameter build_e Build = BuildObject
+) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     // scores
@@ -33,10 +35,17 @@ module nb_dec
 
   localparam int unsigned NumCutRows = NumAlgos / CutsPerRow;
   localparam int unsigned RecordWidth = $bits(decision_t) - 1;
+  localparam int unsigned Latency = (Build == BuildObject) ? LatencyObj : LatencyTwr;
+  // read and counter update, in cycles after the last beat
+  localparam int unsigned ReadCycle = LatLnk - 1;
+  localparam int unsigned CounterCycle = Latency - LatDec + 1;
+  // delay of the enable clear, so that events read before the disable update the counters first
+  localparam int unsigned ClearDelay = CounterCycle - ReadCycle;
 
   typedef logic [PrescaleWidth-1:0] count_t;
 
   `NB_ASSERT_INIT(cut_rows_fit, RowCutBase + NumCutRows - 1 == RowLast)
+  `NB_ASSERT_INIT(clear_delay_fits, ClearDelay >= 2)
 
   // cut banks
   // No reset: the banks are written by the model bus, and events before the first commit
@@ -150,7 +159,22 @@ module nb_dec
   // a replayed event decides with the due vector captured with it
   assign due = cut_playback_q ? playback_due_q : due_live;
 
+  // enable clear, delayed to the counter update
+  logic [ClearDelay-1:0] enable_clear_q;
+  logic                  enable_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_clear_q <= '0;
+    end else begin
+      enable_clear_q <= {enable_clear_q[ClearDelay-2:0], counter_clear_i};
+    end
+  end
+
+  assign enable_clear = enable_clear_q[ClearDelay-1];
+
   // counter update, live unerrored events only
+  // A prescale write clears at once, because its order with events in flight is free.
   logic live;
 
   assign live = cut_valid_q && !cut_errored_q && !cut_playback_q;
@@ -159,7 +183,7 @@ module nb_dec
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[a] <= '0;
-      end else if (counter_clear_i || prescale_clear_i[a]) begin
+      end else if (enable_clear || prescale_clear_i[a]) begin
         count_q[a] <= '0;
       end else if (live && raw_q[a]) begin
         count_q[a] <= due_live[a] ? '0 : count_next[a][PrescaleWidth-1:0];
@@ -280,6 +304,9 @@ module nb_dec
   `NB_ASSERT(error_accept, early_errored |-> (early_o.accept == $past(default_accept_i)))
   `NB_ASSERT(veto_on_raw, early_clean && |(raw_o & $past(veto_i & ~mask_i)) |-> !early_o.accept)
   `NB_ASSERT(early_follows_scores, score_valid_i |-> ##(LatDec) early_o.valid)
+  `NB_ASSERT(enable_clear_follows, counter_clear_i |-> ##(ClearDelay) enable_clear)
+  `NB_ASSERT(enable_clear_only_delayed, !counter_clear_i |-> ##(ClearDelay) !enable_clear)
+  `NB_ASSERT(enable_clear_between_runs, enable_clear |-> !cut_valid_q)
   `NB_ASSERT(delay_zero_passes, (out_delay_i == '0) && $stable(out_delay_i)
                                 |-> dec_o.valid == early_o.valid)
   `NB_COVER(prescale_passes, early_o.valid && !early_o.error && (early_o.word != '0))

@@ -5,6 +5,10 @@ module tb_dec;
   localparam int unsigned Latency = LatDec;
   localparam int unsigned PrescaleMax = (1 << PrescaleWidth) - 1;
   localparam int unsigned NumCutRows = NumAlgos / CutsPerRow;
+  // The unit is built for the object build by default. An event is read in the cycle after the
+  // record write of its beat 3, and its scores arrive LatDec cycles before its decision.
+  localparam int unsigned ReadToScores = LatencyObj - LatDec - (LatLnk - 1);
+  localparam int unsigned ResyncDelayMin = 17;
 
   // register addresses
   localparam int AddrCtrl = 'h008;
@@ -196,12 +200,41 @@ module tb_dec;
       prescale_clear = '0;
     endtask
 
-    task automatic clear_counters();
-      counter_clear = 1'b1;
+    // A 0-to-1 write of ENABLE. Its strobe comes in the cycle after its access cycle, the old
+    // run was read up to the access cycle of the disabling write two or more cycles earlier, and
+    // the new run reads nothing until RESYNC_DELAY cycles after the access cycle. The last events
+    // of the old run, the last one as late as these rules allow, reach the unit around the
+    // strobe, and the model clears its counters after them. The task returns in the first cycle
+    // in which an event of the new run can arrive.
+    task automatic clear_counters(int tail = 0);
+      longint strobe_cycle;
+      longint last_old;
+      longint first_new;
+      longint next_event;
+      longint tail_cycles;
+      tail_cycles  = (tail > 0) ? longint'(SlotCycles) * (tail - 1) : 0;
+      strobe_cycle = cycle;
+      if (tail_cycles > longint'(ReadToScores) - 3) begin
+        strobe_cycle = cycle + tail_cycles - (longint'(ReadToScores) - 3);
+      end
+      last_old   = strobe_cycle - 3 + ReadToScores;
+      first_new  = strobe_cycle - 1 + ResyncDelayMin + ReadToScores;
+      next_event = last_old - tail_cycles;
+      while (cycle < first_new) begin
+        counter_clear = (cycle == strobe_cycle);
+        if ((tail > 0) && (cycle == next_event)) begin
+          send_event(random_scores(), random_tag(
+                     $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, traffic_bank), $sformatf(
+                     "old run event %0d", events));
+          next_event += SlotCycles;
+          tail--;
+        end else begin
+          idle(1);
+        end
+      end
+      counter_clear = 1'b0;
       nbm_reg_write(AddrCtrl, 0);
       nbm_reg_write(AddrCtrl, 1);
-      @(negedge clk);
-      counter_clear = 1'b0;
     endtask
 
     task automatic write_masks(algo_vec_t mask_value, algo_vec_t veto_value,
@@ -494,7 +527,7 @@ module tb_dec;
         end
         // the same value written again still clears
         if (round % 3 == 0) write_prescale(7, prescale[7]);
-        if (round % 5 == 4) clear_counters();
+        if (round % 5 == 4) clear_counters($urandom_range(1, 6));
         compare_counters();
         traffic(40, 5, 5, 1);
       end
