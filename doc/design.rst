@@ -247,6 +247,25 @@ in the same stage, with the register values of that cycle, and the record
 is registered as the early decision, which the spy and the monitor take
 before the output delay.
 
+The prescale counters are read and updated in the cut stage, in the cycle
+after the scores arrive. A ``PRESCALE`` write clears the counter of its
+algorithm at once, because the specification leaves the order of that
+write and the events in flight free. The clear of every counter by a
+0-to-1 write of ``CTRL.ENABLE`` has no such freedom. It must fall after
+the last event of the old run, which is still decided after the disable,
+and before the first event of the new run. ``nb_csr`` raises the clear in
+the cycle after the access cycle of the write, which is in the timing of
+the read in ``nb_lnk``, while an event read up to the disable reaches the
+cut stage ``L - 3`` cycles after its read. ``nb_dec`` therefore delays
+the clear in a shift register by that distance (19 cycles in the object
+build and 12 in the tower build, from the latency constants of the build
+that ``nb_core`` passes down), so that it reaches the counters in the
+cycle in which an event read with the strobe would. No event is read in
+that cycle, because reads stop after the access cycle of the disabling
+write and start again only at the run start, at least 17 cycles after
+the enabling write. An assertion checks that no event is in the cut
+stage when the delayed clear arrives.
+
 The output delay line is two ``fakeregfile_64x64`` macros behind
 ``nb_ram_2p``, side by side, 64 entries of 128 bits. An entry holds the
 whole decision record, valid bit included, and one entry is written every

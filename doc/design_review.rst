@@ -33,7 +33,9 @@ five rows after it were found by directed tests placed on exact cycles and
 by the layout of ``nb_spy``. The three rows after those were found by
 review of the RTL: one on the restart logic of ``nb_ttc``, and two paths
 of ``nb_csr``, each of which put a late control signal in front of a wide
-carry chain or a wide set of flop enables.
+carry chain or a wide set of flop enables. The last row was found by a
+top-level test that enables the block again two cycles after disabling
+it.
 
 .. list-table::
    :header-rows: 1
@@ -159,3 +161,7 @@ carry chain or a wide set of flop enables.
      - medium
      - ``nb_mdl`` registers the write refusal one cycle ahead, and the write enables in ``nb_csr`` take only the refusals that ``nb_csr`` decides itself. The ``MODEL_DATA``, monitor and spy refusals reach only ``pslverr`` and the step of ``MODEL_ADDR``.
      - ``unit/csr:model_data``, ``unit/csr:ext``, ``unit/mdl:refusals``, ``unit/mdl:commit_after_write``, the assertions ``error_from_setup`` and ``write_refusal_ahead`` in every test; the path has not been timed on this RTL (``make synth`` not run)
+   * - A 0-to-1 write of ``CTRL.ENABLE`` whose access cycle follows that of the disabling write by at most ``L - 5`` cycles (17 in the object build, 10 in the tower build) cleared the prescale counters while the events read in the last slots of the old run were still on their way to them. Those events were decided on the cleared counters and left them advanced, so their trigger words and those of the new run differed from the specification.
+     - medium
+     - ``nb_dec`` delays the enable clear by the distance from the read to the counter update, 19 cycles in the object build and 12 in the tower build, so the clear falls between the two runs. The clear of a ``PRESCALE`` write is unchanged.
+     - ``top:reenable_counters``, ``top_twr:reenable_counters``, ``unit/dec:prescale_write``, the assertions ``enable_clear_follows`` and ``enable_clear_between_runs`` in every test that includes ``nb_dec``

@@ -114,13 +114,15 @@ Bench                  What it checks
 ``unit/acc_twr``       leaves, both builds, each case in both banks, events of both
                        banks back to back, bias writes into the inactive bank under
                        traffic, reset
-``unit/dec``           prescales 0, 1, 2 and 2^24-1, prescale writes, mask and veto,
-                       errored and replayed events, events of both banks back to
-                       back, cut writes into the inactive bank under traffic, output
-                       delay 0, 1, 37 and 63, every delay from 0 to 63 with
-                       decisions every cycle, OUT_DELAY changed in the cycle a record
-                       enters, mask, veto and default changed every cycle under
-                       traffic, and a reset with records in the line
+``unit/dec``           prescales 0, 1, 2 and 2^24-1, prescale writes, enable clears
+                       with the last events of the old run as late as the
+                       specification allows, mask and veto, errored and replayed
+                       events, events of both banks back to back, cut writes into
+                       the inactive bank under traffic, output delay 0, 1, 37 and
+                       63, every delay from 0 to 63 with decisions every cycle,
+                       OUT_DELAY changed in the cycle a record enters, mask, veto
+                       and default changed every cycle under traffic, and a reset
+                       with records in the line
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
                        saturation, registers, ``MON_WINDOW`` writes completing one
                        cycle before, in and one cycle after a window start, with the

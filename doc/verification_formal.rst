@@ -231,9 +231,11 @@ The replay proof checks the decision of ``nb_dec`` for live and replayed
 events against the prescale rules of the interface specification. The
 harness keeps the counter of one watched algorithm, a free constant, and
 the cut definitions of that algorithm in both banks. The counter is
-cleared by reset and by either clear input, and a live, unerrored event
-with a raw pass moves it to 0 when due and up by one otherwise. Replayed
-and errored events leave it alone. For every event the early decision
+cleared by reset, by a ``PRESCALE`` clear at once and by the enable clear
+19 cycles after its strobe, the distance from the read to the cut stage
+in the object build, for which the unit is built by default. A live,
+unerrored event with a raw pass moves it to 0 when due and up by one
+otherwise. Replayed and errored events leave it alone. For every event the early decision
 must show:
 
 * the raw result of the watched algorithm, from the cut definition of the
@@ -580,7 +582,7 @@ stages of the engine, the crossings ahead of the current slot, the write
 pointer, the read flag and the macro entry of one watched record, the
 stages of both tree instances, the bias, phase sums and accumulator of
 the watched event, the cut definitions, the prescale counter of the
-watched algorithm, and the answer flops and readout chunk of the
+watched algorithm and the delayed enable clear, and the answer flops and readout chunk of the
 spy), which are proved with the rest.
 
 Planted faults
@@ -639,7 +641,9 @@ vector, pass vector, word and accept bit of every early decision of
 result from ``raw_o``, which the select form checks, and follow the
 unit's order of an event and a register write: an event takes the
 prescale of the cycle after its scores, and a clear in that cycle wins
-over its update.
+over its update. The enable clear reaches them at the distance from the
+read to the cut stage of the build, 19 cycles in the object build and 12
+in the tower build.
 
 The counts form keeps the same two counters as the harness and checks
 every read of ``EVENT_COUNT`` and ``ERROR_COUNT`` in the benches below
