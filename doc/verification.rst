@@ -407,184 +407,191 @@ reference model at its cycle. The last column is the CPU time of one run
 under ``make test`` on an 8-core machine shared with other jobs, with the
 bench already built.
 
-===========================  =========================================================  =====
-Test                         What it checks                                             CPU s
-===========================  =========================================================  =====
-``top:commit_resync``        a resync restart in mid-copy aborts it (below 8 trees,     8
-                             a restart that ends the window before the copy can
-                             start), the 100 events after the restart use the old
-                             bank unerrored, and the next window completes the commit
-``top_twr:commit_resync``    the same in the tower build                                6
-``top:commit_meet``          an epoch change in a read cycle with, in that cycle, a     18
-                             ``CTRL.COMMIT`` write, a ``MODEL_DATA`` write, a refused
-                             ``MODEL_DATA`` read, a ``SPY_CTRL.ARM`` and a
-                             ``SPY_CTRL.STOP``, and a ``MODEL_DATA`` read in the next
-                             cycle. The event of that read keeps the old epoch, and
-                             at the first commit the model cause. A ``SPY_CTRL.PLAY``
-                             in a read cycle leaves that event live
-``top_twr:commit_meet``      the same in the tower build                                16
-``top:epoch_meet``           ``CTRL`` writes of ``ENABLE`` alone, ``COMMIT``,           26
-                             ``RESYNC`` and an ``ENABLE`` clear, a ``MODEL_DATA``
-                             write and read, and ``SPY_CTRL`` ``ARM``, ``STOP``,
-                             ``READ`` and ``PLAY``, each completing in the read
-                             cycle in which ``EPOCH`` increments, with ``STATUS``,
-                             ``EPOCH`` and ``INT_CAUSE`` read from the next cycle
-``top_twr:epoch_meet``       the same in the tower build                                15
-``top:status_edges``         register reads one cycle either side of each timing        32
-                             rule: the spy entry count and ``SPY_FIRST`` after
-                             captured reads, at the ring wrap and after a ``STOP``,
-                             ``STATUS.running`` after an ``ENABLE`` clear in each
-                             slot phase, and ``STATUS``, ``EPOCH``, ``INT_CAUSE``
-                             and ``irq_o`` around epoch changes. Live records in
-                             the window slots that a waiting playback skips give
-                             no decision, count or ``EVENT_ERROR``
-``top_twr:status_edges``     the same in the tower build                                26
-``top:partial_model``        a commit of a model with 38 words never written, on        21
-                             purpose: every decision at its cycle with its crossing,
-                             epoch, error and playback bits, and the default
-                             decision of errored events, through faults, a capture
-                             and a playback; then the filled model and a new run
-                             with every output compared
-``top_twr:partial_model``    the same in the tower build                                11
-``top:commit_traffic``       traffic in every window slot while 7 copies run, the       11
-                             epoch changing in each of the 4 slot phases, two copies
-                             started by the in-flight rule right after a commit
-``top:uc2_resync``           use case 2 with a restart in mid-copy, a restart before    26
-                             the copy could start, a restart with traffic while a
-                             model loads, and a restart in a window too short for
-                             the copy; no event lost or duplicated
-``top:spy_commit``           ``SPY_STATUS.committed``, playback after a commit against  14
-                             the model of the current epoch, playback with no commit
-                             equal to the originals, playback during a copy
-``top:reset_ready``          writes, beats and a resync held on the ports in reset,     13
-                             ``tready`` one cycle after reset ends, an access in the
-                             first cycle, a reset in mid-copy with decisions in flight
-``top:scan_reset``           a reset in scan test mode: the ports quiet in reset with   9.9
-                             writes held on APB, ``tready`` one cycle after
-                             ``rst_ni`` rises, an access in the first cycle; then a
-                             functional reset and a run of 400 events with a commit
-``top_twr:scan_reset``       the same in the tower build                                8.3
-``top:lead3_resync``         ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
-                             each slot phase, writes below 17 refused
-``top:dr2_shift``            ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
-                             the deltaR codes of their target events
-``top_twr:unmapped``         ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
-                             read as 0, disabled and enabled
-``top:spy_phase3``           ``SPY_CTRL.ARM``, ``STOP`` and ``PLAY`` completing in      9
-                             slot phase 3: the event read in the next cycle is the
-                             first captured, is not captured, and is dropped before
-                             the first replay; the captured entries read out
-``top_twr:spy_phase3``       the same in the tower build                                8
-``top:spy_cancel``           a playback ended by ``SPY_CTRL.STOP`` in slot phase 1,     9
-                             with a commit pending that then completes, and one
-                             ended by clearing ``CTRL.ENABLE`` and followed by an
-                             accepted ``ARM``, each with ``SPY_DONE`` and
-                             ``SPY_STATUS``. The replayed decisions are those of
-                             the spy model's playback end rule
-``top_twr:spy_cancel``       the same in the tower build                                8
-``top:spy_random``           random ``SPY_CTRL`` commands (one, none or several),       19
-                             ``SPY_START`` and ``SPY_LEN`` values at and past the
-                             entry count, ``SPY_LEN`` of 0, above 512 and with bit
-                             10 set, with traffic, faults and commits. Every access
-                             outcome, readout beat and replayed decision is
-                             compared with the spy model, and the replay and beat
-                             counts with those that the accepted commands give.
-                             Ranges wrap on partly filled and full rings. A
-                             playback ends at its last entry or at a ``STOP`` in a
-                             drawn slot and phase (the cycle of the last entry
-                             included), and the last one ends when ``CTRL.ENABLE``
-                             is cleared. A ``STOP`` during a readout leaves it to
-                             run to its last beat. Each refusal rule and each kind
-                             of end must occur
-``top_twr:spy_random``       the same in the tower build                                13
-``top:link_error_meet``      an ``INT_CAUSE`` clear of ``LINK_ERROR`` completing one    10
-                             cycle before, in, and one and two cycles after the cycle
-                             in which a misaligned record sets its link status (the
-                             cycle after its last beat). The cause reads set
-                             afterwards unless the clear completed after that cycle
-``top_twr:link_error_meet``  the same in the tower build                                8.2
-``top:disable_read``         ``CTRL.ENABLE`` cleared by a write that completes in a     9
-                             read cycle: that event gets its decision and counts in
-                             ``EVENT_COUNT``, no later slot is read, and a new run
-                             after a run-start resync decides every event sent
-``top_twr:disable_read``     the same in the tower build                                9
-``top:commit_edges``         a copy that starts with exactly its own length left in     18
-                             the window writes its last row in the last window cycle
-                             and completes with no abort, and a request one cycle
-                             later aborts at the close and stays pending. A
-                             ``CTRL.COMMIT`` in the cycle of the last row changes
-                             nothing. ``CTRL.ENABLE`` cleared in the cycle before the
-                             last row aborts the copy, and in the cycle of the last
-                             row lets it complete. ``COMMIT_DONE`` is cleared one
-                             cycle before, in and one cycle after the cycle in which
-                             it is set
-``top_twr:commit_edges``     the same in the tower build                                14
-``top:cause_clear_set``      an ``INT_CAUSE`` clear completing one cycle before, in     16
-                             and one cycle after the set cycle of each cause but
-                             ``LINK_ERROR`` (``SPY_DONE`` after a playback and after
-                             a readout), and reads completing in that cycle and two
-                             cycles later, with only that cause enabled. The cause
-                             reads set and drives ``irq_o`` from the cycle after its
-                             set, checked in every cycle, and stays set unless the
-                             clear completed after the set
-``top_twr:cause_clear_set``  the same in the tower build                                13
-``top:restart_edges``        ``CTRL.ENABLE`` cleared two cycles before, one cycle       23
-                             before and in the restart cycle of a pin resync, with
-                             one-orbit monitor windows. The restart slot is decided
-                             and ``MON_SEQ`` advances only for the clear in the
-                             restart cycle, and the slot before the restart is
-                             always decided. Then a pin resync in the cycle in
-                             which a quiet window opens with a commit pending, and
-                             one in the cycle before. A ``STATUS`` read right
-                             after the resync matches the model, with the restart
-                             scheduled and no copy, ``ABORT_COUNT`` shows the
-                             abort at the restart, and the retry completes
-``top_twr:restart_edges``    the same in the tower build                                20
-``top:cause_clear_end``      an ``INT_CAUSE`` clear of ``COMMIT_ABORT`` completing one  8.4
-                             cycle before, in and one cycle after its set cycle, and
-                             reads completing in that cycle and two cycles later, when
-                             a restart ends the window in mid-copy and when it ends
-                             the window before the copy could start. The same when an
-                             ``ENABLE`` clear in mid-copy ends the window. There the
-                             access follows the disabling write on the bus, so a clear
-                             completes in the set cycle (disable in slot phase 1) or
-                             one cycle after it (phase 2) but not one cycle before,
-                             and the reads follow disables in phases 3 and 0. The same
-                             for ``RESYNC`` at the run start, by the pin and by a
-                             ``CTRL`` write of ``ENABLE`` and ``RESYNC``. ``irq_o`` is
-                             checked in every cycle around each set, with only that
-                             cause enabled
-``top_twr:cause_clear_end``  the same in the tower build                                7.9
-``top:sine_readback``        all 256 ``SINE`` entries read 0 after reset and as         8.8
-                             written (bits 15:0) after full writes, the first and last
-                             entry read first. Writes each followed by a read of the
-                             same entry or of another one, at both ends and inside.
-                             The whole table rewritten in a quiet window of a running
-                             block, each entry read right after its write. The events
-                             of each orbit target trees that sit on their missing HT
-                             codes under that orbit's table, and every decision
-                             matches the model
-``top:mon_run_start``        four runs with one-orbit monitor windows, each stopped     7.4
-                             inside a window. The window that a disable leaves open
-                             ends at the next run start with its snapshot.
-                             ``MON_SEQ`` reads the old value when set up in
-                             ``r + L - 2``, with ``r`` the first read of the run,
-                             and the new one from ``r + L - 1``, and the next
-                             window counts the events of the new run only.
-                             A window of length 0 left open ends at the next run
-                             start with no snapshot or ``MON_SNAPSHOT``. Every
-                             snapshot register is compared with the model, and
-                             ``MON_SEQ`` and ``MON_EVENTS`` with the counts that the
-                             test plans
-``top_twr:mon_run_start``    the same in the tower build                                6.3
-``top:play_link_en``         a capture with every link enabled, replayed in a new run   6
-                             with links 1 and 2 disabled, and a capture under those
-                             enables, replayed with every link enabled. Every
-                             replayed decision equals its capture, the errored one
-                             included, and the readouts hold zeros for the links
-                             disabled at the capture
-``top_twr:play_link_en``     the same in the tower build, with ``LINK_EN`` 1 and 0      4.9
-===========================  =========================================================  =====
+=============================  =========================================================  =====
+Test                           What it checks                                             CPU s
+=============================  =========================================================  =====
+``top:commit_resync``          a resync restart in mid-copy aborts it (below 8 trees,     8
+                               a restart that ends the window before the copy can
+                               start), the 100 events after the restart use the old
+                               bank unerrored, and the next window completes the commit
+``top_twr:commit_resync``      the same in the tower build                                6
+``top:commit_meet``            an epoch change in a read cycle with, in that cycle, a     18
+                               ``CTRL.COMMIT`` write, a ``MODEL_DATA`` write, a refused
+                               ``MODEL_DATA`` read, a ``SPY_CTRL.ARM`` and a
+                               ``SPY_CTRL.STOP``, and a ``MODEL_DATA`` read in the next
+                               cycle. The event of that read keeps the old epoch, and
+                               at the first commit the model cause. A ``SPY_CTRL.PLAY``
+                               in a read cycle leaves that event live
+``top_twr:commit_meet``        the same in the tower build                                16
+``top:epoch_meet``             ``CTRL`` writes of ``ENABLE`` alone, ``COMMIT``,           26
+                               ``RESYNC`` and an ``ENABLE`` clear, a ``MODEL_DATA``
+                               write and read, and ``SPY_CTRL`` ``ARM``, ``STOP``,
+                               ``READ`` and ``PLAY``, each completing in the read
+                               cycle in which ``EPOCH`` increments, with ``STATUS``,
+                               ``EPOCH`` and ``INT_CAUSE`` read from the next cycle
+``top_twr:epoch_meet``         the same in the tower build                                15
+``top:status_edges``           register reads one cycle either side of each timing        32
+                               rule: the spy entry count and ``SPY_FIRST`` after
+                               captured reads, at the ring wrap and after a ``STOP``,
+                               ``STATUS.running`` after an ``ENABLE`` clear in each
+                               slot phase, and ``STATUS``, ``EPOCH``, ``INT_CAUSE``
+                               and ``irq_o`` around epoch changes. Live records in
+                               the window slots that a waiting playback skips give
+                               no decision, count or ``EVENT_ERROR``
+``top_twr:status_edges``       the same in the tower build                                26
+``top:partial_model``          a commit of a model with 38 words never written, on        21
+                               purpose: every decision at its cycle with its crossing,
+                               epoch, error and playback bits, and the default
+                               decision of errored events, through faults, a capture
+                               and a playback; then the filled model and a new run
+                               with every output compared
+``top_twr:partial_model``      the same in the tower build                                11
+``top:commit_traffic``         traffic in every window slot while 7 copies run, the       11
+                               epoch changing in each of the 4 slot phases, two copies
+                               started by the in-flight rule right after a commit
+``top:uc2_resync``             use case 2 with a restart in mid-copy, a restart before    26
+                               the copy could start, a restart with traffic while a
+                               model loads, and a restart in a window too short for
+                               the copy; no event lost or duplicated
+``top:spy_commit``             ``SPY_STATUS.committed``, playback after a commit against  14
+                               the model of the current epoch, playback with no commit
+                               equal to the originals, playback during a copy
+``top:reset_ready``            writes, beats and a resync held on the ports in reset,     13
+                               ``tready`` one cycle after reset ends, an access in the
+                               first cycle, a reset in mid-copy with decisions in flight
+``top:scan_reset``             a reset in scan test mode: the ports quiet in reset with   9.9
+                               writes held on APB, ``tready`` one cycle after
+                               ``rst_ni`` rises, an access in the first cycle; then a
+                               functional reset and a run of 400 events with a commit
+``top_twr:scan_reset``         the same in the tower build                                8.3
+``top:lead3_resync``           ``RESYNC_DELAY`` of 17 with lead-3 links and resyncs in    7
+                               each slot phase, writes below 17 refused
+``top:dr2_shift``              ``DR2_SHIFT`` of 0, 4, 9 and 15 with trees that sit on     11
+                               the deltaR codes of their target events
+``top_twr:unmapped``           ``HT_THRESHOLD``, ``DR2_SHIFT`` and ``SINE`` refused and   0.7
+                               read as 0, disabled and enabled
+``top:spy_phase3``             ``SPY_CTRL.ARM``, ``STOP`` and ``PLAY`` completing in      9
+                               slot phase 3: the event read in the next cycle is the
+                               first captured, is not captured, and is dropped before
+                               the first replay; the captured entries read out
+``top_twr:spy_phase3``         the same in the tower build                                8
+``top:spy_cancel``             a playback ended by ``SPY_CTRL.STOP`` in slot phase 1,     9
+                               with a commit pending that then completes, and one
+                               ended by clearing ``CTRL.ENABLE`` and followed by an
+                               accepted ``ARM``, each with ``SPY_DONE`` and
+                               ``SPY_STATUS``. The replayed decisions are those of
+                               the spy model's playback end rule
+``top_twr:spy_cancel``         the same in the tower build                                8
+``top:spy_random``             random ``SPY_CTRL`` commands (one, none or several),       19
+                               ``SPY_START`` and ``SPY_LEN`` values at and past the
+                               entry count, ``SPY_LEN`` of 0, above 512 and with bit
+                               10 set, with traffic, faults and commits. Every access
+                               outcome, readout beat and replayed decision is
+                               compared with the spy model, and the replay and beat
+                               counts with those that the accepted commands give.
+                               Ranges wrap on partly filled and full rings. A
+                               playback ends at its last entry or at a ``STOP`` in a
+                               drawn slot and phase (the cycle of the last entry
+                               included), and the last one ends when ``CTRL.ENABLE``
+                               is cleared. A ``STOP`` during a readout leaves it to
+                               run to its last beat. Each refusal rule and each kind
+                               of end must occur
+``top_twr:spy_random``         the same in the tower build                                13
+``top:link_error_meet``        an ``INT_CAUSE`` clear of ``LINK_ERROR`` completing one    10
+                               cycle before, in, and one and two cycles after the cycle
+                               in which a misaligned record sets its link status (the
+                               cycle after its last beat). The cause reads set
+                               afterwards unless the clear completed after that cycle
+``top_twr:link_error_meet``    the same in the tower build                                8.2
+``top:disable_read``           ``CTRL.ENABLE`` cleared by a write that completes in a     9
+                               read cycle: that event gets its decision and counts in
+                               ``EVENT_COUNT``, no later slot is read, and a new run
+                               after a run-start resync decides every event sent
+``top_twr:disable_read``       the same in the tower build                                9
+``top:reenable_counters``      every cut met and prescales of 2 to 8, with the block      4.7
+                               disabled in the read cycle of a slot and enabled again
+                               with ``RESYNC`` two cycles later, while the decisions of
+                               the old run are in flight. The last events of the old run
+                               decide on the old counters and the new run starts from
+                               cleared ones, each trigger word as the model gives it
+``top_twr:reenable_counters``  the same in the tower build                                3.6
+``top:commit_edges``           a copy that starts with exactly its own length left in     18
+                               the window writes its last row in the last window cycle
+                               and completes with no abort, and a request one cycle
+                               later aborts at the close and stays pending. A
+                               ``CTRL.COMMIT`` in the cycle of the last row changes
+                               nothing. ``CTRL.ENABLE`` cleared in the cycle before the
+                               last row aborts the copy, and in the cycle of the last
+                               row lets it complete. ``COMMIT_DONE`` is cleared one
+                               cycle before, in and one cycle after the cycle in which
+                               it is set
+``top_twr:commit_edges``       the same in the tower build                                14
+``top:cause_clear_set``        an ``INT_CAUSE`` clear completing one cycle before, in     16
+                               and one cycle after the set cycle of each cause but
+                               ``LINK_ERROR`` (``SPY_DONE`` after a playback and after
+                               a readout), and reads completing in that cycle and two
+                               cycles later, with only that cause enabled. The cause
+                               reads set and drives ``irq_o`` from the cycle after its
+                               set, checked in every cycle, and stays set unless the
+                               clear completed after the set
+``top_twr:cause_clear_set``    the same in the tower build                                13
+``top:restart_edges``          ``CTRL.ENABLE`` cleared two cycles before, one cycle       23
+                               before and in the restart cycle of a pin resync, with
+                               one-orbit monitor windows. The restart slot is decided
+                               and ``MON_SEQ`` advances only for the clear in the
+                               restart cycle, and the slot before the restart is
+                               always decided. Then a pin resync in the cycle in
+                               which a quiet window opens with a commit pending, and
+                               one in the cycle before. A ``STATUS`` read right
+                               after the resync matches the model, with the restart
+                               scheduled and no copy, ``ABORT_COUNT`` shows the
+                               abort at the restart, and the retry completes
+``top_twr:restart_edges``      the same in the tower build                                20
+``top:cause_clear_end``        an ``INT_CAUSE`` clear of ``COMMIT_ABORT`` completing one  8.4
+                               cycle before, in and one cycle after its set cycle, and
+                               reads completing in that cycle and two cycles later, when
+                               a restart ends the window in mid-copy and when it ends
+                               the window before the copy could start. The same when an
+                               ``ENABLE`` clear in mid-copy ends the window. There the
+                               access follows the disabling write on the bus, so a clear
+                               completes in the set cycle (disable in slot phase 1) or
+                               one cycle after it (phase 2) but not one cycle before,
+                               and the reads follow disables in phases 3 and 0. The same
+                               for ``RESYNC`` at the run start, by the pin and by a
+                               ``CTRL`` write of ``ENABLE`` and ``RESYNC``. ``irq_o`` is
+                               checked in every cycle around each set, with only that
+                               cause enabled
+``top_twr:cause_clear_end``    the same in the tower build                                7.9
+``top:sine_readback``          all 256 ``SINE`` entries read 0 after reset and as         8.8
+                               written (bits 15:0) after full writes, the first and last
+                               entry read first. Writes each followed by a read of the
+                               same entry or of another one, at both ends and inside.
+                               The whole table rewritten in a quiet window of a running
+                               block, each entry read right after its write. The events
+                               of each orbit target trees that sit on their missing HT
+                               codes under that orbit's table, and every decision
+                               matches the model
+``top:mon_run_start``          four runs with one-orbit monitor windows, each stopped     7.4
+                               inside a window. The window that a disable leaves open
+                               ends at the next run start with its snapshot.
+                               ``MON_SEQ`` reads the old value when set up in
+                               ``r + L - 2``, with ``r`` the first read of the run,
+                               and the new one from ``r + L - 1``, and the next
+                               window counts the events of the new run only.
+                               A window of length 0 left open ends at the next run
+                               start with no snapshot or ``MON_SNAPSHOT``. Every
+                               snapshot register is compared with the model, and
+                               ``MON_SEQ`` and ``MON_EVENTS`` with the counts that the
+                               test plans
+``top_twr:mon_run_start``      the same in the tower build                                6.3
+``top:play_link_en``           a capture with every link enabled, replayed in a new run   6
+                               with links 1 and 2 disabled, and a capture under those
+                               enables, replayed with every link enabled. Every
+                               replayed decision equals its capture, the errored one
+                               included, and the readouts hold zeros for the links
+                               disabled at the capture
+``top_twr:play_link_en``       the same in the tower build, with ``LINK_EN`` 1 and 0      4.9
+=============================  =========================================================  =====
 
 The times of ``restart_edges`` are from a run built without coverage
 (``NB_COVERAGE=0``).
