@@ -8,6 +8,7 @@ typedef class nb_gap_tests;
 typedef class nb_ttc_tests;
 typedef class nb_play_start_tests;
 typedef class nb_end_clear_tests;
+typedef class nb_release_model_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -84,7 +85,9 @@ class nb_tests;
                                                  "spy_disable_play", "link_clear_set",
                                                  "cause_clear_set", "status_edges",
                                                  "restart_edges", "spy_play_start_cycle",
-                                                 "cause_clear_end"})) begin
+                                                 "cause_clear_end", "shadow_readback",
+                                                 "commit_window", "commit_errored", "epoch_wrap",
+                                                 "model_random", "commit_coincide"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -135,6 +138,11 @@ class nb_tests;
       "cause_clear_end": begin
         nb_end_clear_tests end_clears = new(env);
         end_clears.run_end_clear(name);
+      end
+      "shadow_readback", "commit_window", "commit_errored", "epoch_wrap", "model_random",
+          "commit_coincide": begin
+        nb_release_model_tests release_model = new(env);
+        release_model.run_release_model(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
