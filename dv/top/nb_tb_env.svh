@@ -932,8 +932,10 @@ class nb_env;
     if (align_restart) cause_seen[IrqResync] = 1;
     mon_slot(slot, restart_now);
     open = align_window;
+    // a window clipped at the orbit end closes there, also when the next orbit opens one at once
     if (window_prev && restart_now) window_end("a resync restart", cycle - 1);
-    else if (window_prev && !open) window_end("the window close", cycle - 1);
+    else if (window_prev && (!open || crossing_at(slot) == 0))
+      window_end("the window close", cycle - 1);
     window_prev = open;
     read_event(slot, open);
   endfunction

@@ -87,7 +87,8 @@ class nb_tests;
                                                  "restart_edges", "spy_play_start_cycle",
                                                  "cause_clear_end", "shadow_readback",
                                                  "commit_window", "commit_errored", "epoch_wrap",
-                                                 "model_random", "commit_coincide"})) begin
+                                                 "model_random", "commit_coincide",
+                                                 "restart_copy_read"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -140,7 +141,7 @@ class nb_tests;
         end_clears.run_end_clear(name);
       end
       "shadow_readback", "commit_window", "commit_errored", "epoch_wrap", "model_random",
-          "commit_coincide": begin
+          "commit_coincide", "restart_copy_read": begin
         nb_release_model_tests release_model = new(env);
         release_model.run_release_model(name);
       end

@@ -17,6 +17,7 @@ class nb_release_model_tests extends nb_tests;
       "epoch_wrap": epoch_wrap();
       "model_random": model_random();
       "commit_coincide": commit_coincide();
+      "restart_copy_read": restart_copy_read();
       default: begin
         $display("TEST FAILED: unknown model test %s", name);
         $fatal(1, "unknown test");
@@ -641,6 +642,31 @@ class nb_release_model_tests extends nb_tests;
     env.drain();
     commit_expect(11, 4, 0, "run start inside the in-flight time of an epoch change");
     cause_expect(1, 0, "run start inside the in-flight time of an epoch change");
+
+    // A window over the whole orbit is clipped at the orbit end, where the next one starts. A
+    // commit that waits there without a copy aborts at the orbit end and copies from crossing 0.
+    env.write(RegQuietLen, orbit_slots);
+    env.load_model(more.variant(8));
+    plan_clear();
+    env.first_slot = 4;
+    env.last_slot = 3 * orbit_slots;
+    traffic_everywhere(0, env.last_slot);
+    env.start_run(2, 0);
+    command_at(RegCtrl, CtrlEnable | CtrlCommit, 2 * orbit_slots - slots + 1, 0);
+    env.wait_cycles(2);
+    env.check(env.commit.pending && !env.commit.copying,
+              "the testbench started a copy that does not fit before the orbit end");
+    wait (env.cycle >= slot_cycle(2 * orbit_slots) + 4);
+    env.check(env.commit.copying && env.commit.copy_start == slot_cycle(2 * orbit_slots), $sformatf(
+              "the copy started in cycle %0d, the orbit in %0d",
+              env.commit.copy_start,
+              slot_cycle(2 * orbit_slots)
+              ));
+    more.wait_commits(12);
+    env.stop_run();
+    env.drain();
+    commit_expect(12, 5, 0, "window over the whole orbit");
+    cause_expect(1, 1, "window over the whole orbit");
     print_summary();
     check_latency();
     counters_check();
@@ -1022,6 +1048,153 @@ class nb_release_model_tests extends nb_tests;
     env.drain();
     commit_expect(2, planned, 0, "long window after the coinciding ends");
     print_summary();
+    check_latency();
+    counters_check();
+  endtask
+
+  // two STATUS reads back to back, the first set up in the given cycle and the second two cycles
+  // later, each against the testbench's STATUS of its setup cycle
+  task status_pair(longint first, string what);
+    nb_apb_txn txns[2];
+    bit [31:0] value;
+    env.check(env.cycle < first - 12, $sformatf("%s: reads planned too late", what));
+    wait (env.cycle >= first - 12);
+    env.wait_apb_idle();
+    wait (env.cycle >= first - 1);
+    foreach (txns[i]) begin
+      txns[i] = new();
+      txns[i].addr = RegStatus;
+      env.apb.push(txns[i]);
+    end
+    wait (txns[1].done);
+    foreach (txns[i])
+      env.check(
+          txns[i].start_cycle == first + 2 * i && env.status_at(txns[i].start_cycle, value) &&
+              (txns[i].rdata & 32'hFF1F) == (value & 32'hFF1F),
+          $sformatf(
+          "%s: STATUS 0x%08h set up in cycle %0d, planned %0d, the testbench 0x%08h",
+          what,
+          txns[i].rdata,
+          txns[i].start_cycle,
+          first + 2 * i,
+          value & 32'hFF1F
+          ));
+  endtask
+
+  // MODEL_DATA and STATUS reads at the cycle in which a resync restart in mid-copy aborts the
+  // copy. The window ends in the cycle before the restart cycle R, and the copy stops at once,
+  // so a read whose first access cycle is R - 1 is refused and one whose first access cycle is
+  // R is answered. STATUS set up in R - 1 shows the copy, and set up in R shows it stopped. A copy
+  // shorter than a restart that a resync in it can schedule (below 8 trees) leaves only the
+  // restart in the window before the copy can start, and the reads there are answered.
+  task restart_copy_read();
+    int     orbit_slots = 400;
+    int     window_start = 100;
+    int     offset;
+    int     address;
+    bit     in_copy;
+    bit     refused;
+    longint opens;
+    longint restart;
+    longint at;
+    reset_block(0);
+    timing(orbit_slots, window_start, 80, 0, LinkEnAll);
+    env.write(RegResyncDelay, ResyncDelayMin);
+    env.load_sine();
+    decision_setup(1);
+    env.write(RegIntEnable, 32'hFF);
+    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_4.hex"));
+    env.lead = '{1, 0, 2, 3};
+    env.send_links = LinkEnAll;
+    env.first_slot = 4;
+    env.last_slot = 8 * orbit_slots;
+    traffic_everywhere(0, env.last_slot);
+    env.start_run(0, 1);
+    more.wait_commits(1);
+    offset = more.pulse_in_copy(100);
+    in_copy = offset > 0;
+    if (!in_copy) offset = 8 - env.resync_delay;
+
+    for (int k = 0; k < 4; k++) begin
+      string what;
+      what = k == 0 ? "first access cycle R - 1" : (k == 1 ? "first access cycle R" :
+                                                     (k == 2 ? "STATUS set up in R - 1 and R + 1" :
+                                                          "STATUS set up in R and R + 2"));
+      env.load_model(more.variant(8));
+      env.write(RegModelAddr, RowBias << 4 | 5);
+      opens = more.window_opens(more.now_slot() + 16);
+      command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
+      restart = more.resync_at(slot_cycle(opens) + offset);
+      env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
+                "restart in slot %0d, window opened in %0d", restart, opens));
+      at = slot_cycle(restart);
+      if (k >= 2) status_pair(at + k - 3, what);
+      else begin
+        void'(nbm_reg_read(int'(RegModelAddr), address));
+        shadow_read_at(at + k, what, refused);
+        env.check(refused == (k == 0 && in_copy), $sformatf(
+                  "%s: MODEL_DATA read refused %0d, the restart in cycle %0d, the copy %s",
+                  what,
+                  refused,
+                  at,
+                  in_copy ? "stopped at the end of cycle R - 1" : "never started"
+                  ));
+        model_addr_check(refused ? address : address + 1, what);
+      end
+      wait (env.cycle >= at + 4);
+      env.check(env.commit.aborts == k + 1 && env.commit.pending, $sformatf(
+                "%s: %0d aborts", what, env.commit.aborts));
+      more.wait_commits(k + 2);
+    end
+
+    // ENABLE cleared in mid-copy ends the window in the access cycle a of the write, and a STATUS
+    // read that follows it on the bus is set up in a + 1
+    env.load_model(more.variant(8));
+    env.write(RegModelAddr, RowBias << 4);
+    opens = more.window_opens(more.now_slot() + 16);
+    command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
+    env.last_slot = opens + 10;
+    begin
+      nb_apb_txn clear = new();
+      nb_apb_txn status = new();
+      bit [31:0] value;
+      wait (env.cycle >= slot_cycle(opens + 10) - 12);
+      env.wait_apb_idle();
+      wait (env.cycle >= slot_cycle(opens + 10) - 1);
+      clear.write = 1;
+      clear.addr = RegCtrl;
+      clear.data = 0;
+      clear.strb = 4'hF;
+      status.addr = RegStatus;
+      env.apb.push(clear);
+      env.apb.push(status);
+      wait (status.done);
+      env.check(
+          clear.done_cycle == slot_cycle(opens + 10) + 1 &&
+              status.start_cycle == clear.done_cycle + 1 &&
+              env.status_at(status.start_cycle, value) &&
+              (status.rdata & 32'hFF1F) == (value & 32'hFF1F),
+          $sformatf(
+          "ENABLE cleared in cycle %0d in mid-copy: STATUS 0x%08h set up in %0d, the testbench 0x%08h",
+          clear.done_cycle,
+          status.rdata,
+          status.start_cycle,
+          value & 32'hFF1F
+          ));
+    end
+    env.drain();
+    env.check(env.commit.aborts == 5 && env.commit.pending, "the disable did not abort the copy");
+    plan_clear();
+    env.first_slot = 4;
+    env.last_slot = 2 * orbit_slots;
+    traffic_everywhere(0, env.last_slot);
+    env.start_run(0, 0);
+    more.wait_commits(6);
+    env.last_slot = more.now_slot() + 10;
+    env.stop_run();
+    env.drain();
+    print_summary();
+    commit_expect(6, 5, 0, "after the copies aborted by restarts and a disable");
     check_latency();
     counters_check();
   endtask

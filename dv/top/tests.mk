@@ -57,3 +57,4 @@ TOP_TESTS += top:commit_errored
 TOP_TESTS += top:epoch_wrap
 TOP_TESTS += top:model_random
 TOP_TESTS += top:commit_coincide
+TOP_TESTS += top:restart_copy_read

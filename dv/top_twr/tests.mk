@@ -45,3 +45,4 @@ TOP_TESTS += top_twr:commit_errored
 TOP_TESTS += top_twr:epoch_wrap
 TOP_TESTS += top_twr:model_random
 TOP_TESTS += top_twr:commit_coincide
+TOP_TESTS += top_twr:restart_copy_read
