@@ -214,7 +214,9 @@ replayed, so a test must wait for its last decision before it ends.
 The top-level testbench predicts every commit from the specification: the
 cycle the copy starts, the abort when a window closes, a restart takes
 effect or the block is disabled, and the epoch change in the cycle after
-the last row. The reference model then evaluates each event with the bank
+the last row. A window that reaches the orbit end is clipped there and
+closes at the orbit end, also when the window of the next orbit opens at
+crossing 0. The reference model then evaluates each event with the bank
 of its epoch. When an access completes in a read cycle in which the epoch
 changes, the testbench evaluates the event of that read first, with the
 old bank, and then applies the access with the commit completed. A
@@ -294,9 +296,10 @@ copy times and the slots that carry traffic around an epoch change are
 computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
-``status_clear_read``, ``link_clear_set``, ``cause_clear_set``,
-``cause_clear_end``, ``sine_readback``, ``restart_edges`` and the six spy
-tests named below passes at 4, 8 and 32 trees, in runs outside CI with
+``restart_copy_read``, which fails at every size, ``status_clear_read``,
+``link_clear_set``, ``cause_clear_set``, ``cause_clear_end``,
+``sine_readback``, ``restart_edges`` and the six spy tests named below
+passes at 4, 8 and 32 trees, in runs outside CI with
 ``-GNUM_TREES`` added to the bench file lists. ``status_clear_read`` was
 run at 4 and 128 trees in both builds, and so were
 ``spy_read_end_meet``, ``spy_play_end_meet``, ``spy_commit_play_end``,
@@ -346,10 +349,14 @@ bin
 Use case 2: a commit about every 2,000         ``top:uc2``, ``top_twr:uc2`` (one commit per
 events, short windows abort and retry          orbit of 2,311 events, two aborts in windows of
                                                65 crossings, then the retry),
-                                               ``top:uc2_resync``, ``top:commit_traffic``
+                                               ``top:uc2_resync``, ``top:commit_traffic``,
+                                               ``commit_window``, ``commit_coincide``,
+                                               ``epoch_wrap`` and ``model_random`` in both
+                                               builds
 Use case 3: misaligned IDs, missing beats,     ``top:uc3``, ``top:uc3_random`` and
 late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored events equal to
-within one orbit                               the planned set), ``top:lead3_resync``
+within one orbit                               the planned set), ``top:lead3_resync``,
+                                               ``commit_errored`` in both builds
 Use case 4: replay equality and rate counters  ``top:uc4``, ``top_twr:uc4``, ``top:uc4_mon``,
 against the model                              ``top:spy_commit``, ``top:spy_random``,
                                                ``top_twr:spy_random``
@@ -552,6 +559,115 @@ Test                         What it checks                                     
 
 The times of ``restart_edges`` are from a run built without coverage
 (``NB_COVERAGE=0``).
+
+Model change tests
+------------------
+
+The tests below check commits against the edges of the quiet window and
+against each other, the shadow readback, errored events and resyncs
+around commits and the epoch wrap, and mix them at random. Each compares
+every decision with the reference model at its cycle. ``commit_window``,
+``commit_coincide`` and ``restart_copy_read`` also compare ``EPOCH``,
+``ABORT_COUNT``, ``STATUS`` and the commit causes with the commits and
+aborts that the test counts from the rules of the interface
+specification. A shadow word read over APB is compared with the reference
+model's shadow. The last column is the CPU time of one run built without
+coverage (``NB_COVERAGE=0``), two tests at a time on a machine shared with
+other jobs, with the bench already built.
+
+===============================  =========================================================  =====
+Test                             What it checks                                             CPU s
+===============================  =========================================================  =====
+``top:shadow_readback``          the whole shadow read back word by word after the load     35
+                                 and after each of two commits, with ``MODEL_ADDR``
+                                 advancing across every row boundary and into the rows
+                                 that do not exist, its reserved bits, refused accesses to
+                                 missing rows and with partial strobes leaving the word
+                                 and the address, each write followed at once by a read of
+                                 the same word, writes refused and reads answered while a
+                                 commit requested with the block disabled waits, and reads
+                                 whose first access cycle is the cycle before the copy
+                                 start (answered), the copy start and the copy (refused)
+                                 and the epoch change (answered)
+``top_twr:shadow_readback``      the same in the tower build                                28
+``top:commit_window``            a window running past the orbit end is clipped there: a    30
+                                 copy with exactly its length left before the orbit end
+                                 completes, a request one cycle later aborts at the orbit
+                                 end, and the retry starts as the next window opens. A
+                                 window that starts beyond the orbit or has ``QUIET_LEN``
+                                 0 never aborts. Runs started inside the window by the pin
+                                 and by a ``CTRL`` write copy from the run-start cycle,
+                                 and one started 19 cycles after an epoch change copies
+                                 from the first cycle that the in-flight rule allows. A
+                                 second resync before the run start ends the window at its
+                                 restart, and the copy starts there. A request in the last
+                                 window cycle does not abort and one a cycle earlier does.
+                                 ``ENABLE`` cleared in the window with the commit waiting
+                                 aborts once, ``COMMIT`` written alone in the window
+                                 disables the block with no abort, and a window over the
+                                 whole orbit ends at the orbit end
+``top_twr:commit_window``        the same in the tower build                                25
+``top:commit_coincide``          window ends that meet, with every window too short for     16
+                                 the copy: a restart in the slot where the window closes
+                                 or in its last slot counts one abort, a restart where it
+                                 would open none, ``ENABLE`` cleared in its last cycle or
+                                 in the read cycle that closes it one, and ``ENABLE``
+                                 cleared in the cycle before a restart inside it one. With
+                                 the window at crossing 0, a restart where it closes
+                                 counts two, because it opens the next window at once, and
+                                 ``ENABLE`` cleared in a restart cycle inside it counts
+                                 two
+``top_twr:commit_coincide``      the same in the tower build                                14
+``top:commit_errored``           faults of every kind on single links in every slot, the    13
+                                 quiet window included, with errored events read in the
+                                 cycle of the first epoch change, next to it and around a
+                                 back-to-back second change, and a resync in mid-record
+                                 that flags its records and aborts the third copy. A
+                                 capture armed before the first commit and replayed after
+                                 the retried third commit keeps the model cause of its
+                                 early entries and the link causes of the others, and the
+                                 rest is evaluated by the current model. The capture is
+                                 read out whole and the monitor snapshots are compared
+``top_twr:commit_errored``       the same in the tower build                                11
+``top:epoch_wrap``               258 commits, one per orbit, each after a change of the     73
+                                 biases and of one tree word. The epoch of every decision,
+                                 ``EPOCH`` and ``STATUS`` wrap from 255 to 0 with the
+                                 model valid, and a capture at epoch 2, replayed at epoch
+                                 2 after 256 more commits, finds ``SPY_STATUS.committed``
+                                 set and is evaluated by the last model
+``top_twr:epoch_wrap``           the same in the tower build                                62
+``top:model_random``             8 runs, each with a random orbit, window (too short,       46
+                                 exact, longer or with room for two copies, sometimes
+                                 clipped), output delay, resync delay and leads. Commit
+                                 requests at random cycles, also while pending or copying,
+                                 shadow writes with full and partial strobes, shadow
+                                 reads, pin and ``CTRL.RESYNC`` resyncs, captures,
+                                 readouts and playbacks with and without a commit waiting,
+                                 single-link faults and timing writes refused while
+                                 enabled. Each run ends with ``ENABLE`` cleared at a
+                                 random cycle, sometimes by a write of ``COMMIT`` alone.
+                                 The shadow is read back whole at the end, and every kind
+                                 of outcome must occur
+``top_twr:model_random``         the same in the tower build                                36
+``top:restart_copy_read``        a copy aborted by a restart in mid-copy: a ``MODEL_DATA``  13
+                                 read whose first access cycle is the cycle before the
+                                 restart cycle R is refused and one whose first access
+                                 cycle is R is answered, ``STATUS`` set up in R - 1 shows
+                                 the copy and set up in R or later does not, and
+                                 ``STATUS`` set up right after an ``ENABLE`` clear in
+                                 mid-copy does not show it. The test fails (see the known
+                                 issues)
+``top_twr:restart_copy_read``    the same in the tower build                                11
+===============================  =========================================================  =====
+
+These tests were also run at 4, 8 and 32 trees in both builds, in runs
+outside CI with ``-GNUM_TREES`` added to the bench file lists, with the
+results they give at 128 trees. A copy at 4 trees is shorter than any
+restart that a resync in it can schedule, so there ``restart_copy_read``
+checks only its ``ENABLE`` case, which fails as at the other sizes.
+``model_random`` asks for reads and writes refused during a copy, four
+commits and three aborts only from 32 trees up, because the few cycles of
+a smaller copy are rarely met by a random access.
 
 Link tests
 ----------

@@ -517,16 +517,36 @@ class nb_release_model_tests extends nb_tests;
               ));
     cause_expect(1, 0, "retry after the request in the cycle before the last");
 
-    // ENABLE cleared in the window while the commit waits there without a copy
+    // ENABLE cleared in the window while the commit waits there without a copy. The request
+    // comes too late for the copy to fit, and the clear follows it on the bus.
     env.load_model(more.variant(8));
     request = 5 * orbit_slots + window_len - slots + 1;
-    command_at(RegCtrl, CtrlEnable | CtrlCommit, request, 0);
-    env.wait_cycles(2);
-    env.check(env.commit.pending && !env.commit.copying,
-              "the testbench started a copy that does not fit the window");
-    env.check_status();
-    env.last_slot = 5 * orbit_slots + window_len - 2;
-    command_at(RegCtrl, 0, env.last_slot, 2);
+    env.last_slot = request;
+    begin
+      nb_apb_txn writes[2];
+      wait (env.cycle >= slot_cycle(request) - 12);
+      env.wait_apb_idle();
+      wait (env.cycle >= slot_cycle(request) - 2);
+      foreach (writes[i]) begin
+        writes[i] = new();
+        writes[i].write = 1;
+        writes[i].addr = RegCtrl;
+        writes[i].data = i == 0 ? CtrlEnable | CtrlCommit : 0;
+        writes[i].strb = 4'hF;
+        env.apb.push(writes[i]);
+      end
+      wait (writes[1].done);
+      env.check(
+          writes[0].done_cycle == slot_cycle(request) &&
+              writes[1].done_cycle == slot_cycle(request) + 2 && !env.commit.copying,
+          $sformatf(
+          "the request and the clear completed in cycles %0d and %0d, planned %0d and %0d",
+          writes[0].done_cycle,
+          writes[1].done_cycle,
+          slot_cycle(request),
+          slot_cycle(request) + 2
+          ));
+    end
     env.drain();
     commit_expect(6, 3, 1, "disabled in a window with the commit waiting");
     cause_expect(0, 1, "disabled in a window with the commit waiting");
@@ -1153,14 +1173,16 @@ class nb_release_model_tests extends nb_tests;
     env.write(RegModelAddr, RowBias << 4);
     opens = more.window_opens(more.now_slot() + 16);
     command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
-    env.last_slot = opens + 10;
+    // about half way through the copy, 10 slots in at 128 trees
+    at = opens + (env.num_rows > 80 ? 10 : (env.num_rows + 2) / 8);
+    env.last_slot = at;
     begin
       nb_apb_txn clear = new();
       nb_apb_txn status = new();
       bit [31:0] value;
-      wait (env.cycle >= slot_cycle(opens + 10) - 12);
+      wait (env.cycle >= slot_cycle(at) - 12);
       env.wait_apb_idle();
-      wait (env.cycle >= slot_cycle(opens + 10) - 1);
+      wait (env.cycle >= slot_cycle(at) - 1);
       clear.write = 1;
       clear.addr = RegCtrl;
       clear.data = 0;
@@ -1170,7 +1192,7 @@ class nb_release_model_tests extends nb_tests;
       env.apb.push(status);
       wait (status.done);
       env.check(
-          clear.done_cycle == slot_cycle(opens + 10) + 1 &&
+          clear.done_cycle == slot_cycle(at) + 1 &&
               status.start_cycle == clear.done_cycle + 1 &&
               env.status_at(status.start_cycle, value) &&
               (status.rdata & 32'hFF1F) == (value & 32'hFF1F),
@@ -1326,8 +1348,11 @@ class nb_release_model_tests extends nb_tests;
     else outcomes[what] = 1;
   endfunction
 
+  // a third of the rows drawn are tail rows, which a uniform draw would reach about once in
+  // fifty writes at 128 trees
   function int existing_row();
     int row;
+    if (env.rng.chance(33)) return RowBias + int'(env.rng.below(5));
     row = int'(env.rng.below(2 * env.num_trees + 5));
     return row < 2 * int'(env.num_trees) ? row : RowBias + row - 2 * int'(env.num_trees);
   endfunction
@@ -1491,7 +1516,7 @@ class nb_release_model_tests extends nb_tests;
              run, orbit_slots, window_len, window_start, copy_slots(),
              quiet ? "quiet" : "busy", env.lead);
     aborts = env.commit.aborts;
-    if (env.rng.chance(30)) begin
+    if (run % 3 == 1 || env.rng.chance(20)) begin
       env.write(RegCtrl, CtrlEnable | CtrlResync);
       count("run start by CTRL");
     end else begin
@@ -1551,7 +1576,7 @@ class nb_release_model_tests extends nb_tests;
     foreach (outcomes[what]) $display("  %-45s %0d", what, outcomes[what]);
     $display("%0d commits, %0d aborts, %0d replayed decisions, %0d shadow words compared",
              env.commit.dones, env.commit.aborts, env.board.replayed, shadow_compared);
-    env.check(env.commit.dones >= 4 && env.commit.aborts >= 3, $sformatf(
+    env.check(env.commit.dones >= (env.num_trees >= 32 ? 4 : 2) && env.commit.aborts >= 1, $sformatf(
               "%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
     env.check(env.cause_count[CauseResync] != 0, "no event flagged by a resync");
     required = '{
@@ -1559,10 +1584,8 @@ class nb_release_model_tests extends nb_tests;
         "commit request while one waits or copies",
         "shadow write",
         "shadow write with a partial strobe",
-        "shadow write refused during a copy",
         "shadow write refused while a commit waits",
         "shadow read",
-        "shadow read refused during a copy",
         "pin resync",
         "CTRL.RESYNC",
         "playback",
@@ -1573,6 +1596,12 @@ class nb_release_model_tests extends nb_tests;
         "run start by CTRL",
         "run start by the pin"
     };
+    // a copy of a small build lasts a few cycles and is rarely met by a random access
+    if (env.num_trees >= 32) begin
+      required.push_back("shadow write refused during a copy");
+      required.push_back("shadow read refused during a copy");
+      env.check(env.commit.aborts >= 3, $sformatf("%0d aborts", env.commit.aborts));
+    end
     foreach (required[i])
       env.check(outcomes.exists(required[i]), $sformatf("no case of %s", required[i]));
     check_latency();
