@@ -1,9 +1,9 @@
-// shadow readback, commit windows, errored events around commits, the epoch wrap and a random mix
+// model changes at the edges of their rules, with faults, resyncs, playbacks and the epoch wrap
 class nb_release_model_tests extends nb_tests;
   localparam int OrbitRing = 400;
 
   int shadow_compared;
-  int outcomes        [string];
+  int outcomes[string];
 
   function new(nb_env env);
     super.new(env);
@@ -141,7 +141,7 @@ class nb_release_model_tests extends nb_tests;
         env.commit.dones == commits && env.commit.aborts == aborts &&
             env.commit.pending == pending && !env.commit.copying,
         $sformatf(
-        "%s: the testbench has %0d commits, %0d aborts, pending %0d and copying %0d, the plan %0d, %0d and %0d",
+        "%s: testbench %0d commits %0d aborts pending %0d copying %0d, plan %0d %0d %0d",
         what,
         env.commit.dones,
         env.commit.aborts,
@@ -167,7 +167,9 @@ class nb_release_model_tests extends nb_tests;
               what,
               value[1:0],
               env.cause_seen[1:0],
-              {abort, done}
+              {
+                abort, done
+              }
               ));
     env.write(RegIntCause, 32'h3);
   endtask
@@ -185,7 +187,7 @@ class nb_release_model_tests extends nb_tests;
     longint     change;
     bit         refused;
     int         address;
-    int         missing        [$];
+    int         missing            [$];
     int         during;
     nb_ensemble model;
     rows = int'(env.num_rows);
@@ -205,8 +207,13 @@ class nb_release_model_tests extends nb_tests;
     model_addr_check(32'h1FFF, "MODEL_ADDR of all ones");
     missing = '{RowLast + 1, 511, 262 + env.rng.below(249)};
     if (2 * env.num_trees < RowBias)
-      missing = '{2 * env.num_trees, RowBias - 1, 2 * env.num_trees + env.rng.below(
-          RowBias - 2 * env.num_trees), RowLast + 1, 511};
+      missing = '{
+          2 * env.num_trees,
+          RowBias - 1,
+          2 * env.num_trees + env.rng.below(RowBias - 2 * env.num_trees),
+          RowLast + 1,
+          511
+      };
     foreach (missing[i]) begin
       address = missing[i] << 4 | int'(env.rng.below(16));
       env.write(RegModelAddr, 32'hFFFF_E000 | 32'(address));
@@ -225,9 +232,9 @@ class nb_release_model_tests extends nb_tests;
 
     // a write and a read of the same word with no idle cycle between the transfers
     for (int k = 0; k < 16; k++) begin
-      nb_apb_txn read = new();
-      bit [31:0] data;
-      int        row;
+      nb_apb_txn        read = new();
+      bit        [31:0] data;
+      int               row;
       row = int'(env.rng.below(2 * env.num_trees + 5));
       if (row >= 2 * int'(env.num_trees)) row = RowBias + row - 2 * int'(env.num_trees);
       address = row << 4 | int'(env.rng.below(16));
@@ -251,7 +258,8 @@ class nb_release_model_tests extends nb_tests;
     address = RowCutBase << 4 | 3;
     env.write(RegModelAddr, address);
     env.write(RegCtrl, CtrlCommit);
-    env.check(env.commit.pending && !env.enabled, "CTRL.COMMIT while disabled left no commit pending");
+    env.check(env.commit.pending && !env.enabled,
+              "CTRL.COMMIT while disabled left no commit pending");
     env.check_status();
     for (int k = 0; k < 8; k++) env.refused(1, RegModelData, env.rng.word());
     model_addr_check(address, "after writes refused while a commit waits");
@@ -273,11 +281,9 @@ class nb_release_model_tests extends nb_tests;
     opens = slot_cycle(window_start);
     shadow_read_at(opens, "first access cycle before the copy start", refused);
     env.check(!refused, "MODEL_DATA read with its first access cycle before the copy refused");
-    env.check(env.commit.copying && env.commit.copy_start == opens, $sformatf(
-              "the copy started in cycle %0d, the window opened in %0d",
-              env.commit.copy_start,
-              opens
-              ));
+    env.check(
+        env.commit.copying && env.commit.copy_start == opens, $sformatf(
+        "the copy started in cycle %0d, the window opened in %0d", env.commit.copy_start, opens));
     change = opens + rows + 2;
     // reads during the copy read 0 and leave the address, as many as the copy leaves room for
     during = (rows - 20) / 4;
@@ -303,7 +309,11 @@ class nb_release_model_tests extends nb_tests;
     // a read whose first access cycle is the copy start is refused
     env.load_model(more.variant(8));
     env.write(RegModelAddr, RowBias << 4);
-    while (env.window_open(more.now_slot()) || env.window_open(more.now_slot() + 8))
+    while (env.window_open(
+        more.now_slot()
+    ) || env.window_open(
+        more.now_slot() + 8
+    ))
       env.wait_cycles(4);
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     opens = window_opens_after(more.now_slot() + 1);
@@ -344,19 +354,19 @@ class nb_release_model_tests extends nb_tests;
   // window aborts a commit that waits there without a copy, and a CTRL write of COMMIT alone in
   // the window disables the block before the commit is pending, with no abort.
   task commit_window();
-    int        orbit_slots = 400;
-    int        rows;
-    int        slots;
-    int        clipped;
-    int        window_len;
-    longint    opens;
-    longint    closes;
-    longint    request;
-    longint    t;
-    longint    change;
-    nb_apb_txn txn;
-    bit        refused;
-    bit [31:0] value;
+    int               orbit_slots = 400;
+    int               rows;
+    int               slots;
+    int               clipped;
+    int               window_len;
+    longint           opens;
+    longint           closes;
+    longint           request;
+    longint           t;
+    longint           change;
+    nb_apb_txn        txn;
+    bit               refused;
+    bit        [31:0] value;
     rows = int'(env.num_rows);
     slots = copy_slots();
     clipped = slots + 2;
@@ -424,11 +434,9 @@ class nb_release_model_tests extends nb_tests;
     // the retry as the next clipped window opens
     opens = slot_cycle(4 * orbit_slots - clipped);
     more.wait_commits(3);
-    env.check(env.commit.copy_start == opens, $sformatf(
-              "the retry started in cycle %0d, the window opened in %0d",
-              env.commit.copy_start,
-              opens
-              ));
+    env.check(
+        env.commit.copy_start == opens, $sformatf(
+        "the retry started in cycle %0d, the window opened in %0d", env.commit.copy_start, opens));
     env.stop_run();
     env.drain();
     commit_expect(3, 1, 0, "retry in the next clipped window");
@@ -446,7 +454,7 @@ class nb_release_model_tests extends nb_tests;
     env.check(!refused, "MODEL_DATA read refused while a commit waits and no copy runs");
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 3 * orbit_slots;
+    env.last_slot  = 3 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(2, 0);
     wait (env.cycle >= slot_cycle(orbit_slots + 50));
@@ -460,7 +468,7 @@ class nb_release_model_tests extends nb_tests;
     env.write(RegQuietLen, 0);
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 2 * orbit_slots;
+    env.last_slot  = 2 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(3, 0);
     env.stop_run();
@@ -473,7 +481,7 @@ class nb_release_model_tests extends nb_tests;
     env.write(RegQuietLen, window_len);
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 6 * orbit_slots;
+    env.last_slot  = 6 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.write(RegCtrl, CtrlEnable | CtrlResync);
     t = env.cycle;
@@ -497,7 +505,9 @@ class nb_release_model_tests extends nb_tests;
     env.check(env.commit.copy_start == slot_cycle(2 * orbit_slots), $sformatf(
               "copy after a request in the last window cycle started in %0d, planned %0d",
               env.commit.copy_start,
-              slot_cycle(2 * orbit_slots)
+              slot_cycle(
+                  2 * orbit_slots
+              )
               ));
     commit_expect(5, 1, 0, "copy after a request in the last window cycle");
     cause_expect(1, 0, "copy after a request in the last window cycle");
@@ -510,11 +520,9 @@ class nb_release_model_tests extends nb_tests;
     commit_expect(5, 2, 1, "request in the cycle before the last window cycle");
     cause_expect(0, 1, "request in the cycle before the last window cycle");
     more.wait_commits(6);
-    env.check(env.commit.copy_start == slot_cycle(4 * orbit_slots), $sformatf(
-              "retry started in %0d, planned %0d",
-              env.commit.copy_start,
-              slot_cycle(4 * orbit_slots)
-              ));
+    env.check(
+        env.commit.copy_start == slot_cycle(4 * orbit_slots), $sformatf(
+        "retry started in %0d, planned %0d", env.commit.copy_start, slot_cycle(4 * orbit_slots)));
     cause_expect(1, 0, "retry after the request in the cycle before the last");
 
     // ENABLE cleared in the window while the commit waits there without a copy. The request
@@ -536,16 +544,18 @@ class nb_release_model_tests extends nb_tests;
         env.apb.push(writes[i]);
       end
       wait (writes[1].done);
-      env.check(
-          writes[0].done_cycle == slot_cycle(request) &&
-              writes[1].done_cycle == slot_cycle(request) + 2 && !env.commit.copying,
-          $sformatf(
-          "the request and the clear completed in cycles %0d and %0d, planned %0d and %0d",
-          writes[0].done_cycle,
-          writes[1].done_cycle,
-          slot_cycle(request),
-          slot_cycle(request) + 2
-          ));
+      env.check(writes[0].done_cycle == slot_cycle(request) && writes[1].done_cycle == slot_cycle(
+                request) + 2 && !env.commit.copying, $sformatf(
+                "the request and the clear completed in cycles %0d and %0d, planned %0d and %0d",
+                writes[0].done_cycle,
+                writes[1].done_cycle,
+                slot_cycle(
+                    request
+                ),
+                slot_cycle(
+                    request
+                ) + 2
+                ));
     end
     env.drain();
     commit_expect(6, 3, 1, "disabled in a window with the commit waiting");
@@ -554,7 +564,7 @@ class nb_release_model_tests extends nb_tests;
     // a pin run start inside the window copies from the run start
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 3 * orbit_slots;
+    env.last_slot  = 3 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(1, 0);
     env.wait_cycles(1);
@@ -577,7 +587,7 @@ class nb_release_model_tests extends nb_tests;
     // the next run completes it
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = orbit_slots + 20;
+    env.last_slot  = orbit_slots + 20;
     traffic_everywhere(0, env.last_slot);
     env.write(RegCtrl, CtrlEnable | CtrlResync);
     wait (env.cycle >= env.base + 1);
@@ -597,7 +607,7 @@ class nb_release_model_tests extends nb_tests;
     env.write(RegCtrl, CtrlCommit);
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 2 * orbit_slots;
+    env.last_slot  = 2 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.upstream_restarts.push_back(2);
     env.write(RegCtrl, CtrlEnable);
@@ -609,10 +619,14 @@ class nb_release_model_tests extends nb_tests;
     env.check(env.run_known && env.base == t + ResyncDelayMin, $sformatf(
               "run start in cycle %0d after the pin resync in %0d", env.base, t));
     wait (env.cycle >= env.base + 9);
-    env.check(env.restart_slot < 0 && env.crossing_at(2) == 0 && env.commit.aborts == 4 &&
-                  env.commit.copying && env.commit.copy_start == env.base + 8, $sformatf(
+    env.check(env.restart_slot < 0 && env.crossing_at(2
+              ) == 0 && env.commit.aborts == 4 && env.commit.copying &&
+                  env.commit.copy_start == env.base + 8,
+              $sformatf(
               "restart behind the run start: crossing %0d in slot 2, %0d aborts, copy from %0d",
-              env.crossing_at(2),
+              env.crossing_at(
+                  2
+              ),
               env.commit.aborts,
               env.commit.copy_start
               ));
@@ -630,15 +644,17 @@ class nb_release_model_tests extends nb_tests;
     // the upstream stops before the next run starts
     env.last_slot = (opens - env.base) / 4 + (rows + 2) / 4 - 10;
     more.access_at(1, RegCtrl, CtrlCommit, change, txn);
-    env.check(env.commit.dones == 10 && env.commit.epoch_change == change && !env.enabled &&
-                  env.commit.pending && env.commit.pending_from == change + 1, $sformatf(
-              "COMMIT alone in the cycle of the epoch change: %0d commits, change in %0d",
-              env.commit.dones,
-              env.commit.epoch_change
-              ));
+    env.check(
+        env.commit.dones == 10 && env.commit.epoch_change == change && !env.enabled &&
+                  env.commit.pending && env.commit.pending_from == change + 1,
+        $sformatf(
+        "COMMIT alone in the cycle of the epoch change: %0d commits, change in %0d",
+        env.commit.dones,
+        env.commit.epoch_change
+        ));
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = orbit_slots;
+    env.last_slot  = orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.write(RegCtrl, CtrlEnable | CtrlResync);
     env.check(env.cycle == change + 2 && env.base == change + 2 + ResyncDelayMin, $sformatf(
@@ -669,7 +685,7 @@ class nb_release_model_tests extends nb_tests;
     env.load_model(more.variant(8));
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 3 * orbit_slots;
+    env.last_slot  = 3 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(2, 0);
     command_at(RegCtrl, CtrlEnable | CtrlCommit, 2 * orbit_slots - slots + 1, 0);
@@ -680,7 +696,9 @@ class nb_release_model_tests extends nb_tests;
     env.check(env.commit.copying && env.commit.copy_start == slot_cycle(2 * orbit_slots), $sformatf(
               "the copy started in cycle %0d, the orbit in %0d",
               env.commit.copy_start,
-              slot_cycle(2 * orbit_slots)
+              slot_cycle(
+                  2 * orbit_slots
+              )
               ));
     more.wait_commits(12);
     env.stop_run();
@@ -710,7 +728,7 @@ class nb_release_model_tests extends nb_tests;
       if (s >= busy_from - 6 && s <= busy_to + 6) continue;
       near = 0;
       for (longint n = s - 2; n <= s + 2; n++)
-        for (int l = 0; l < 4; l++) if (env.faults.exists(4 * n + l)) near = 1;
+      for (int l = 0; l < 4; l++) if (env.faults.exists(4 * n + l)) near = 1;
       if (near || !env.rng.chance(percent)) continue;
       fault_at(s, env.rng.below(TbLinks), kinds[env.rng.below(7)]);
     end
@@ -752,7 +770,7 @@ class nb_release_model_tests extends nb_tests;
     int         replayed_model;
     int         replayed_link;
     int         replayed_clean;
-    longint     replay_slots[$];
+    longint     replay_slots       [$];
     spy_entry_t entry;
     rows = int'(env.num_rows);
     window_len = 2 * copy_slots() + 16;
@@ -775,7 +793,7 @@ class nb_release_model_tests extends nb_tests;
     fault_in(first_change + 1);
     fault_in(first_change - 1);
     // the resync of the second orbit falls inside the copy when the copy is long enough
-    opens = orbit_slots + window_start;
+    opens  = orbit_slots + window_start;
     offset = more.pulse_in_copy(100);
     if (offset < 0) offset = 8 - env.resync_delay;
     restart = opens + (offset + env.resync_delay + 3) / 4;
@@ -827,7 +845,9 @@ class nb_release_model_tests extends nb_tests;
     env.load_model(more.variant(8));
     env.check(more.window_opens(more.now_slot() + 16) == opens, $sformatf(
               "the second window opens in slot %0d, planned %0d",
-              more.window_opens(more.now_slot() + 16),
+              more.window_opens(
+                  more.now_slot() + 16
+              ),
               opens
               ));
     command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
@@ -864,7 +884,7 @@ class nb_release_model_tests extends nb_tests;
       observed_t seen;
       if (j >= play_length) break;
       entry = env.spy_ring[play_start+j];
-      seen = env.board.kept[replay_slots[j]];
+      seen  = env.board.kept[replay_slots[j]];
       replayed++;
       if (entry.cause[CauseModel]) replayed_model++;
       else if (entry.cause != 0) replayed_link++;
@@ -935,7 +955,7 @@ class nb_release_model_tests extends nb_tests;
   task run_again(int phase);
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 20 * OrbitRing;
+    env.last_slot  = 20 * OrbitRing;
     traffic_everywhere(0, env.last_slot);
     env.start_run(phase, 0);
   endtask
@@ -1088,17 +1108,15 @@ class nb_release_model_tests extends nb_tests;
     end
     wait (txns[1].done);
     foreach (txns[i])
-      env.check(
-          txns[i].start_cycle == first + 2 * i && env.status_at(txns[i].start_cycle, value) &&
-              (txns[i].rdata & 32'hFF1F) == (value & 32'hFF1F),
-          $sformatf(
-          "%s: STATUS 0x%08h set up in cycle %0d, planned %0d, the testbench 0x%08h",
-          what,
-          txns[i].rdata,
-          txns[i].start_cycle,
-          first + 2 * i,
-          value & 32'hFF1F
-          ));
+      env.check(txns[i].start_cycle == first + 2 * i && env.status_at(txns[i].start_cycle, value
+                ) && (txns[i].rdata & 32'hFF1F) == (value & 32'hFF1F), $sformatf(
+                "%s: STATUS 0x%08h set up in cycle %0d, planned %0d, the testbench 0x%08h",
+                what,
+                txns[i].rdata,
+                txns[i].start_cycle,
+                first + 2 * i,
+                value & 32'hFF1F
+                ));
   endtask
 
   // MODEL_DATA and STATUS reads at the cycle in which a resync restart in mid-copy aborts the
@@ -1131,7 +1149,7 @@ class nb_release_model_tests extends nb_tests;
     traffic_everywhere(0, env.last_slot);
     env.start_run(0, 1);
     more.wait_commits(1);
-    offset = more.pulse_in_copy(100);
+    offset  = more.pulse_in_copy(100);
     in_copy = offset > 0;
     if (!in_copy) offset = 8 - env.resync_delay;
 
@@ -1184,31 +1202,29 @@ class nb_release_model_tests extends nb_tests;
       env.wait_apb_idle();
       wait (env.cycle >= slot_cycle(at) - 1);
       clear.write = 1;
-      clear.addr = RegCtrl;
-      clear.data = 0;
-      clear.strb = 4'hF;
+      clear.addr  = RegCtrl;
+      clear.data  = 0;
+      clear.strb  = 4'hF;
       status.addr = RegStatus;
       env.apb.push(clear);
       env.apb.push(status);
       wait (status.done);
-      env.check(
-          clear.done_cycle == slot_cycle(at) + 1 &&
-              status.start_cycle == clear.done_cycle + 1 &&
-              env.status_at(status.start_cycle, value) &&
-              (status.rdata & 32'hFF1F) == (value & 32'hFF1F),
-          $sformatf(
-          "ENABLE cleared in cycle %0d in mid-copy: STATUS 0x%08h set up in %0d, the testbench 0x%08h",
-          clear.done_cycle,
-          status.rdata,
-          status.start_cycle,
-          value & 32'hFF1F
-          ));
+      env.check(clear.done_cycle == slot_cycle(at
+                ) + 1 && status.start_cycle == clear.done_cycle + 1 && env.status_at(
+                status.start_cycle, value) && (status.rdata & 32'hFF1F) == (value & 32'hFF1F),
+                $sformatf(
+                "ENABLE cleared in %0d in mid-copy: STATUS 0x%08h set up in %0d, testbench 0x%08h",
+                clear.done_cycle,
+                status.rdata,
+                status.start_cycle,
+                value & 32'hFF1F
+                ));
     end
     env.drain();
     env.check(env.commit.aborts == 5 && env.commit.pending, "the disable did not abort the copy");
     plan_clear();
     env.first_slot = 4;
-    env.last_slot = 2 * orbit_slots;
+    env.last_slot  = 2 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(0, 0);
     more.wait_commits(6);
@@ -1240,16 +1256,16 @@ class nb_release_model_tests extends nb_tests;
   // again, 256 commits later. SPY_STATUS.committed reads 1 although the epoch is the same, and
   // the replayed decisions carry epoch 2 and come from the model committed last.
   task epoch_wrap();
-    int        commits = 258;
-    int        window_len;
-    int        orbit_slots;
-    int        captured = 16;
-    int        epoch_zero;
-    longint    arm_slot;
-    longint    play_slot;
-    longint    replay_slots[$];
-    bit [31:0] value;
-    window_len = copy_slots() + 4;
+    int            commits = 258;
+    int            window_len;
+    int            orbit_slots;
+    int            captured = 16;
+    int            epoch_zero;
+    longint        arm_slot;
+    longint        play_slot;
+    longint        replay_slots  [$];
+    bit     [31:0] value;
+    window_len  = copy_slots() + 4;
     orbit_slots = window_len + 24;
     reset_block(0);
     timing(orbit_slots, 0, window_len, 0, LinkEnAll);
@@ -1271,7 +1287,9 @@ class nb_release_model_tests extends nb_tests;
                 "copy %0d started in cycle %0d, its window opened in %0d",
                 k,
                 env.commit.copy_start,
-                slot_cycle((k - 1) * orbit_slots)
+                slot_cycle(
+                    (k - 1) * orbit_slots
+                )
                 ));
       if (k >= 254 && k <= 257) begin
         env.read_check(RegEpoch, k % 256, 32'hFFFF_FFFF, $sformatf("EPOCH after commit %0d", k));
@@ -1288,7 +1306,9 @@ class nb_release_model_tests extends nb_tests;
                 "commit %0d requested in cycle %0d, its window opens in %0d",
                 k + 1,
                 env.cycle,
-                slot_cycle(k * orbit_slots)
+                slot_cycle(
+                    k * orbit_slots
+                )
                 ));
       if (k == 2) begin
         arm_slot = (k - 1) * orbit_slots + window_len + 5;
@@ -1323,9 +1343,10 @@ class nb_release_model_tests extends nb_tests;
     env.check(replay_slots.size() == captured, $sformatf(
               "%0d replayed decisions, %0d entries played", replay_slots.size(), captured));
     foreach (replay_slots[j])
-      env.check(env.board.kept[replay_slots[j]].epoch == 8'(commits), $sformatf(
-                "replay in slot %0d has epoch %0d", replay_slots[j],
-                env.board.kept[replay_slots[j]].epoch));
+      env.check(
+          env.board.kept[replay_slots[j]].epoch == 8'(commits), $sformatf(
+          "replay in slot %0d has epoch %0d", replay_slots[j], env.board.kept[replay_slots[j]].epoch
+          ));
     $display("%0d of %0d replays differ from their capture, %0d unerrored events at epoch 0",
              env.replay_changed, captured, epoch_zero);
     env.check(epoch_zero != 0, "no unerrored event at epoch 0 after the wrap");
@@ -1359,7 +1380,8 @@ class nb_release_model_tests extends nb_tests;
 
   task random_request();
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
-    count(env.commit.pending_from == env.cycle + 1 ? "commit request" :
+    count(
+        env.commit.pending_from == env.cycle + 1 ? "commit request" :
               "commit request while one waits or copies");
   endtask
 
@@ -1370,9 +1392,9 @@ class nb_release_model_tests extends nb_tests;
     for (int k = 0; k < words; k++) begin
       nb_apb_txn txn = new();
       txn.write = 1;
-      txn.addr = RegModelData;
-      txn.data = env.rng.word();
-      txn.strb = env.rng.chance(5) ? 4'(env.rng.below(15)) : 4'hF;
+      txn.addr  = RegModelData;
+      txn.data  = env.rng.word();
+      txn.strb  = env.rng.chance(5) ? 4'(env.rng.below(15)) : 4'hF;
       env.apb.push(txn);
       wait (txn.done);
       if (txn.strb != 4'hF) count("shadow write with a partial strobe");
@@ -1399,7 +1421,7 @@ class nb_release_model_tests extends nb_tests;
   // the slots whose records a resync in cycle t can flag, kept away from spy commands
   function void resync_errors(longint t);
     for (longint s = (t - env.base) / 4 - 1; s <= (t - env.base) / 4 + 5; s++)
-      fault_slots.push_back(s);
+    fault_slots.push_back(s);
   endfunction
 
   // a resync by the pin or by CTRL.RESYNC, with the upstream moving to the new numbering at the
@@ -1416,27 +1438,26 @@ class nb_release_model_tests extends nb_tests;
       count("pin resync");
       return;
     end
-    slot  = more.now_slot() + 12 + env.rng.below(40);
+    slot = more.now_slot() + 12 + env.rng.below(40);
     phase = env.rng.below(4);
     t = slot_cycle(slot) + phase;
     restart_due = (t + env.resync_delay - env.base + 3) / 4;
     env.upstream_restarts.push_back(restart_due);
     resync_errors(t);
     command_at(RegCtrl, CtrlEnable | CtrlResync, slot, phase);
-    env.check(env.restart_slot == restart_due, $sformatf(
-              "CTRL.RESYNC scheduled the restart at slot %0d, expected %0d",
-              env.restart_slot,
-              restart_due
-              ));
+    env.check(
+        env.restart_slot == restart_due, $sformatf(
+        "CTRL.RESYNC scheduled the restart at slot %0d, expected %0d", env.restart_slot, restart_due
+        ));
     count("CTRL.RESYNC");
   endtask
 
   // a capture, a stop, a playback of a random range or a short readout, by the state of the spy
   task random_spy();
-    bit [31:0] keep;
-    int        entries;
-    int        length;
-    nb_apb_txn txn;
+    bit        [31:0] keep;
+    int               entries;
+    int               length;
+    nb_apb_txn        txn;
     spy_settle();
     keep = env.spy_stop_on_error ? SpyStopOnError : 0;
     entries = env.spy_ring.size();
@@ -1459,7 +1480,8 @@ class nb_release_model_tests extends nb_tests;
       txn.strb = 4'hF;
       env.apb.push(txn);
       wait (txn.done);
-      count(txn.err ? "playback refused" : (env.commit.pending ?
+      count(
+          txn.err ? "playback refused" : (env.commit.pending ?
                                             "playback with a commit waiting" : "playback"));
       return;
     end
@@ -1490,7 +1512,9 @@ class nb_release_model_tests extends nb_tests;
     bit     quiet;
     bit     timing_refused;
     orbit_slots = 300 + env.rng.below(300);
-    case (env.rng.below(4))
+    case (env.rng.below(
+        4
+    ))
       0: window_len = copy_slots() - 1 - env.rng.below(2);
       1: window_len = copy_slots();
       2: window_len = copy_slots() + 1 + env.rng.below(40);
@@ -1512,9 +1536,9 @@ class nb_release_model_tests extends nb_tests;
       if (!quiet || env.rng.chance(20)) env.intrude[s] = 1;
     random_faults(8, env.last_slot - 10, 3, -1000, -1000);
     foreach (env.faults[key]) fault_slots.push_back(key / 4);
-    $display("run %0d: orbit %0d, window %0d from %0d (copy %0d slots), %s window, leads %p",
-             run, orbit_slots, window_len, window_start, copy_slots(),
-             quiet ? "quiet" : "busy", env.lead);
+    $display("run %0d: orbit %0d, window %0d from %0d (copy %0d slots), %s window, leads %p", run,
+             orbit_slots, window_len, window_start, copy_slots(), quiet ? "quiet" : "busy",
+             env.lead);
     aborts = env.commit.aborts;
     if (run % 3 == 1 || env.rng.chance(20)) begin
       env.write(RegCtrl, CtrlEnable | CtrlResync);
@@ -1576,8 +1600,8 @@ class nb_release_model_tests extends nb_tests;
     foreach (outcomes[what]) $display("  %-45s %0d", what, outcomes[what]);
     $display("%0d commits, %0d aborts, %0d replayed decisions, %0d shadow words compared",
              env.commit.dones, env.commit.aborts, env.board.replayed, shadow_compared);
-    env.check(env.commit.dones >= (env.num_trees >= 32 ? 4 : 2) && env.commit.aborts >= 1, $sformatf(
-              "%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
+    env.check(env.commit.dones >= (env.num_trees >= 32 ? 4 : 2) && env.commit.aborts >= 1,
+              $sformatf("%0d commits and %0d aborts", env.commit.dones, env.commit.aborts));
     env.check(env.cause_count[CauseResync] != 0, "no event flagged by a resync");
     required = '{
         "commit request",
