@@ -20,4 +20,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_late.svh"
   `include "nb_tb_tests_release_review.svh"
   `include "nb_tb_tests_release_bench.svh"
+  `include "nb_tb_tests_release_model.svh"
 endpackage

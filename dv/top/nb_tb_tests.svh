@@ -10,6 +10,7 @@ typedef class nb_play_start_tests;
 typedef class nb_end_clear_tests;
 typedef class nb_review_tests;
 typedef class nb_bench_tests;
+typedef class nb_release_model_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -87,7 +88,10 @@ class nb_tests;
                                                  "cause_clear_set", "status_edges",
                                                  "restart_edges", "spy_play_start_cycle",
                                                  "cause_clear_end", "reenable_counters",
-                                                 "mon_run_start", "play_link_en"})) begin
+                                                 "mon_run_start", "play_link_en",
+                                                 "shadow_readback", "commit_window",
+                                                 "commit_errored", "epoch_wrap", "model_random",
+                                                 "commit_coincide", "restart_copy_read"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -146,6 +150,11 @@ class nb_tests;
       "mon_run_start", "play_link_en": begin
         nb_bench_tests bench = new(env);
         bench.run_bench(name);
+      end
+      "shadow_readback", "commit_window", "commit_errored", "epoch_wrap", "model_random",
+          "commit_coincide", "restart_copy_read": begin
+        nb_release_model_tests release_model = new(env);
+        release_model.run_release_model(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
