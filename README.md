@@ -213,6 +213,14 @@ by a test or by reasoning, with its reason.
   `nb_spy`, the tower-build decision delays, a readout followed by a
   playback of one capture, and the path from the spy to `nb_dec` are
   checked only in simulation.
+- A commit copy aborted by a resync restart or by clearing `CTRL.ENABLE`
+  still counts as copying in the cycle after the last cycle of its window.
+  A `MODEL_DATA` read whose first access cycle falls there is refused with
+  `pslverr`, and a `STATUS` read set up there shows `copying`. The
+  interface specification ends an aborted copy with its window, though it
+  does not name the aborted case. No model row, decision or count is
+  affected. `top:restart_copy_read` and `top_twr:restart_copy_read` fail on
+  it and are listed in `dv/known_failing.txt`.
 - With a quiet window that covers every crossing of the orbit, a
   playback hands over no entry and ends only on `STOP` or an `ENABLE`
   clear, and a pending commit waits and aborts at every orbit end while it
