@@ -33,9 +33,10 @@ five rows after it were found by directed tests placed on exact cycles and
 by the layout of ``nb_spy``. The three rows after those were found by
 review of the RTL: one on the restart logic of ``nb_ttc``, and two paths
 of ``nb_csr``, each of which put a late control signal in front of a wide
-carry chain or a wide set of flop enables. The last row was found by a
+carry chain or a wide set of flop enables. The row after them was found by a
 top-level test that enables the block again two cycles after disabling
-it.
+it. The last row was found by a top-level test of reads at the end of an
+aborted copy and is not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -156,12 +157,16 @@ it.
    * - The ``EVENT_COUNT`` and ``ERROR_COUNT`` adders took the event strobes as their carry input. Those strobes are decided late in the cycle by the read in ``nb_lnk``, so each one passed a 32-bit carry chain before the counter flops.
      - medium
      - Each counter adds 1 to its flops, and the strobe selects between that sum and the held count, so the strobe ends at a 2:1 select. The counts are unchanged.
-     - ``unit/csr:interrupts``, ``unit/csr:read_timing`` and the same in ``unit/csr_twr`` for the counts, ``top:uc1``, ``top_twr:uc1``; the path has not been timed on this RTL (``make synth`` not run)
+     - ``unit/csr:interrupts``, ``unit/csr:read_timing`` and the same in ``unit/csr_twr`` for the counts, ``top:uc1``, ``top_twr:uc1``; the path is timed in the layout of ``nb_csr`` (``make -C syn pnr-unit UNIT=nb_csr``) and in ``make synth``
    * - The refusal of a ``MODEL_DATA`` write passed into the write enable of every register of ``nb_csr``, about 1,100 flops. Its path began at the cycles left in the quiet window and ran through the commit start and the shadow refusal of ``nb_mdl``, although no register of ``nb_csr`` is written at that address.
      - medium
      - ``nb_mdl`` registers the write refusal one cycle ahead, and the write enables in ``nb_csr`` take only the refusals that ``nb_csr`` decides itself. The ``MODEL_DATA``, monitor and spy refusals reach only ``pslverr`` and the step of ``MODEL_ADDR``.
-     - ``unit/csr:model_data``, ``unit/csr:ext``, ``unit/mdl:refusals``, ``unit/mdl:commit_after_write``, the assertions ``error_from_setup`` and ``write_refusal_ahead`` in every test; the path has not been timed on this RTL (``make synth`` not run)
+     - ``unit/csr:model_data``, ``unit/csr:ext``, ``unit/mdl:refusals``, ``unit/mdl:commit_after_write``, the assertions ``error_from_setup`` and ``write_refusal_ahead`` in every test; the path is timed in the layouts of ``nb_csr`` and ``nb_mdl`` and in ``make synth``
    * - A 0-to-1 write of ``CTRL.ENABLE`` whose access cycle follows that of the disabling write by at most ``L - 5`` cycles (17 in the object build, 10 in the tower build) cleared the prescale counters while the events read in the last slots of the old run were still on their way to them. Those events were decided on the cleared counters and left them advanced, so their trigger words and those of the new run differed from the specification.
      - medium
      - ``nb_dec`` delays the enable clear by the distance from the read to the counter update, 19 cycles in the object build and 12 in the tower build, so the clear falls between the two runs. The clear of a ``PRESCALE`` write is unchanged.
      - ``top:reenable_counters``, ``top_twr:reenable_counters``, ``unit/dec:prescale_write``, the assertions ``enable_clear_follows`` and ``enable_clear_between_runs`` in every test that includes ``nb_dec``
+   * - A commit copy aborted by a resync restart or an ``CTRL.ENABLE`` clear still counts as copying in the cycle after the last cycle of its window, so a ``MODEL_DATA`` read whose first access cycle falls there is refused and a ``STATUS`` read set up there shows ``copying``.
+     - low
+     - Not fixed. It is listed among the known issues of the README. No model row, decision or count is affected.
+     - ``top:restart_copy_read``, ``top_twr:restart_copy_read``, both listed as known failures
