@@ -479,9 +479,11 @@ class nb_env;
     return txn.write && txn.addr == RegCtrl && !txn.data[0] && enabled;
   endfunction
 
-  // accesses that act after the read of their completion cycle
+  // Accesses that act after the read of their completion cycle. A window that starts in the
+  // access cycle of a MON_WINDOW write takes the old length.
   function bit read_first(nb_apb_txn txn);
-    return commit_ends_now() && commit_access(txn) || spy_command(txn) || disable_write(txn);
+    return commit_ends_now() && commit_access(txn) || spy_command(txn) || disable_write(txn) ||
+        txn.write && txn.addr == RegMonWindow;
   endfunction
 
   // a resync written here is given to the read of this cycle, as in every other cycle

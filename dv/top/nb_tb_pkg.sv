@@ -18,4 +18,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_gaps.svh"
   `include "nb_tb_tests_ttc.svh"
   `include "nb_tb_tests_late.svh"
+  `include "nb_tb_tests_release_regs.svh"
 endpackage

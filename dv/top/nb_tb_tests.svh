@@ -8,6 +8,7 @@ typedef class nb_gap_tests;
 typedef class nb_ttc_tests;
 typedef class nb_play_start_tests;
 typedef class nb_end_clear_tests;
+typedef class nb_release_regs_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -84,7 +85,9 @@ class nb_tests;
                                                  "spy_disable_play", "link_clear_set",
                                                  "cause_clear_set", "status_edges",
                                                  "restart_edges", "spy_play_start_cycle",
-                                                 "cause_clear_end"})) begin
+                                                 "cause_clear_end", "reg_map", "orbit_regs",
+                                                 "spy_stop_error", "spy_stall", "irq_random",
+                                                 "mon_random"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -135,6 +138,10 @@ class nb_tests;
       "cause_clear_end": begin
         nb_end_clear_tests end_clears = new(env);
         end_clears.run_end_clear(name);
+      end
+      "reg_map", "orbit_regs", "spy_stop_error", "spy_stall", "irq_random", "mon_random": begin
+        nb_release_regs_tests regs = new(env);
+        regs.run_regs(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
