@@ -87,7 +87,7 @@ class nb_tests;
                                                  "restart_edges", "spy_play_start_cycle",
                                                  "cause_clear_end", "reg_map", "orbit_regs",
                                                  "spy_stop_error", "spy_stall", "irq_random",
-                                                 "mon_random"})) begin
+                                                 "mon_random", "spy_play_chain"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -139,7 +139,8 @@ class nb_tests;
         nb_end_clear_tests end_clears = new(env);
         end_clears.run_end_clear(name);
       end
-      "reg_map", "orbit_regs", "spy_stop_error", "spy_stall", "irq_random", "mon_random": begin
+      "reg_map", "orbit_regs", "spy_stop_error", "spy_stall", "irq_random", "mon_random",
+          "spy_play_chain": begin
         nb_release_regs_tests regs = new(env);
         regs.run_regs(name);
       end

@@ -30,6 +30,10 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
 
   // interrupt counts
   int        irq_cycles;
+  // link status and error count of the alignment model after each cycle, by cycle and link
+  bit [31:0] link_seen             [longint];
+  int        errors_seen           [longint];
+  int        link_reads;
   int        cause_reads;
   int        cause_writes;
   int        clears_at_set;
@@ -55,6 +59,7 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
       "spy_stall": spy_stall();
       "irq_random": irq_random();
       "mon_random": mon_random();
+      "spy_play_chain": spy_play_chain();
       default: begin
         $display("TEST FAILED: unknown register test %s", name);
         $fatal(1, "unknown test");
@@ -794,6 +799,7 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     longint h;
     longint first;
     longint last;
+    int     replays;
     regs_setup(5, 0, 0);
     fork
       watch_irq();
@@ -845,6 +851,19 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
       replay_last(3, 1, what);
       irq_clear();
     end
+
+    // the whole wrapped ring replayed from entry 300, across two quiet windows and a restart
+    env.write(RegSpyStart, 300);
+    env.write(RegSpyLen, SpyDepth);
+    s = clear_slot(now_slot() + 8, 4);
+    replays = env.board.replayed;
+    command_done(SpyPlay | SpyStopOnError, slot_cycle(s) + 1, "PLAY of the whole ring");
+    h = more.resync_at(slot_cycle(s + 300) + 2);
+    playback_wait("PLAY of the whole ring");
+    env.wait_cycles(LatencySpec + 16);
+    env.check(env.board.replayed == replays + SpyDepth, $sformatf(
+              "%0d entries of the whole ring replayed", env.board.replayed - replays));
+    env.check(env.commit.dones == 1 && !nbm_spy_committed(), "a commit came between capture and replay");
 
     // STOP_ON_ERROR set by a write with no command in mid-capture, after one errored event
     s = clear_slot(now_slot() + 12, 60);
@@ -1045,6 +1064,28 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     env.write(RegIntCause, 32'h40);
     spy_readout(0, 30, 60);
     irq_clear();
+
+    // a reset in mid-playback, then a playback after it
+    env.write(RegSpyStart, 0);
+    env.write(RegSpyLen, 30);
+    s = clear_slot(now_slot() + 8, 40);
+    command_done(SpyPlay, slot_cycle(s) + 1, "PLAY before a reset");
+    wait (env.cycle >= slot_cycle(s + 12) + 2);
+    reset_block(1);
+    env.wait_cycles(40);
+    env.read_check(RegSpyStatus, 0, 32'hFFFF_FFFF, "SPY_STATUS after a reset in mid-playback");
+    env.refused(1, RegSpyCtrl, SpyPlay);
+    regs_setup(5, 1, 0);
+    env.write(RegIntEnable, 32'h80);
+    irq_clear();
+    s = clear_slot(now_slot() + 8, 40);
+    capture(s, s + 20, 1, SpyArm);
+    spy_stopped_wait(400, "capture after a reset in mid-playback");
+    env.write(RegSpyStart, 5);
+    env.write(RegSpyLen, 10);
+    s = clear_slot(now_slot() + 8, 20);
+    command_done(SpyPlay, slot_cycle(s) + 1, "PLAY after a reset in mid-playback");
+    irq_rise_check(slot_cycle(s + 11) + 2, 1, "SPY_DONE after a reset in mid-playback");
     finish();
   endtask
 
@@ -1127,6 +1168,14 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
       if (!irq_running || env.in_reset) continue;
       for (int c = 0; c < 8; c++) if (env.cause_shown[c] && !earlier[c]) cause_sets[c]++;
       earlier = env.cause_shown;
+      for (int l = 0; l < TbLinks; l++) begin
+        link_seen[4*env.cycle+l]   = env.link_status(l);
+        errors_seen[4*env.cycle+l] = env.link_errors(l);
+        if (link_seen.exists(4 * (env.cycle - 64) + l)) begin
+          link_seen.delete(4 * (env.cycle - 64) + l);
+          errors_seen.delete(4 * (env.cycle - 64) + l);
+        end
+      end
       expected = (env.cause_shown & env.enable_shown) != 0;
       irq_cycles++;
       if (env.bus.irq !== expected)
@@ -1150,13 +1199,17 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
         cause_writes++;
       end else if (pick < 52) begin
         txn = map_txn(1, RegIntEnable, env.rng.word() | env.rng.word());
-      end else if (pick < 85) begin
+      end else if (pick < 75) begin
         txn = map_txn(0, RegIntCause, 0);
+      end else if (pick < 85) begin
+        txn = map_txn(0, (env.rng.chance(50) ? RegLinkStatus : RegLinkErrors) +
+                      12'(4 * env.rng.below(TbLinks)), 0);
       end else begin
         txn = map_txn(1, RegLinkStatus + 12'(4 * env.rng.below(TbLinks)), env.rng.word());
       end
       env.apb.push(txn);
       wait (txn.done);
+      if (!txn.write && txn.addr != RegIntCause) link_read_check(txn);
       if (txn.write || txn.addr != RegIntCause) continue;
       // the bench's causes as a read completing in this cycle sees them
       cause_reads++;
@@ -1168,6 +1221,36 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
                 ));
     end
   endtask
+
+  // LINK_STATUS returns the alignment model's status at the end of the cycle before its setup
+  // phase. LINK_ERRORS is compared only where the count stands still over the four cycles up to
+  // the setup phase, because the specification gives its change no cycle.
+  function void link_read_check(nb_apb_txn txn);
+    int     link;
+    longint key;
+    bit     steady;
+    link = int'(txn.addr[3:2]);
+    key  = 4 * (txn.start_cycle - 1) + link;
+    if (!link_seen.exists(key)) begin
+      env.fail($sformatf("no link status kept for cycle %0d", txn.start_cycle - 1));
+      return;
+    end
+    if (txn.addr < RegLinkErrors) begin
+      link_reads++;
+      env.check(txn.rdata == link_seen[key], $sformatf(
+                "LINK_STATUS %0d 0x%08h set up in cycle %0d, the alignment model 0x%08h", link,
+                txn.rdata, txn.start_cycle, link_seen[key]));
+      return;
+    end
+    steady = 1;
+    for (int k = -3; k <= 1; k++)
+      steady &= errors_seen.exists(key + 4 * k) && errors_seen[key+4*k] == errors_seen[key];
+    if (!steady) return;
+    link_reads++;
+    env.check(txn.rdata == 32'(errors_seen[key]), $sformatf(
+              "LINK_ERRORS %0d reads %0d set up in cycle %0d, the alignment model %0d", link,
+              txn.rdata, txn.start_cycle, errors_seen[key]));
+  endfunction
 
   // a clear of the cause and of random others, in a cycle from one before to one after its set,
   // where no other timed write is near
@@ -1293,8 +1376,8 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     env.stop_run();
     env.drain();
     print_summary();
-    $display("%0d cycles of irq_o compared, %0d INT_CAUSE reads, %0d random clears", irq_cycles,
-             cause_reads, cause_writes);
+    $display("%0d cycles of irq_o compared, %0d INT_CAUSE reads, %0d random clears, %0d link reads",
+             irq_cycles, cause_reads, cause_writes, link_reads);
     foreach (action_done[name]) $display("  %-28s %0d", name, action_done[name]);
     for (int c = 0; c < 8; c++) $display("  cause %0d set %0d times", c, cause_sets[c]);
     for (int c = 0; c < 8; c++)
@@ -1303,6 +1386,7 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     env.check(clears_at_set >= 5, $sformatf("%0d kinds of cause cleared in their set cycle",
                                             clears_at_set));
     env.check(cause_reads > 200, $sformatf("%0d INT_CAUSE reads", cause_reads));
+    env.check(link_reads > 100, $sformatf("%0d LINK_STATUS and LINK_ERRORS reads", link_reads));
     check_latency();
     counters_check();
   endtask
@@ -1452,5 +1536,93 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     env.check(env.commit.dones > 2, $sformatf("%0d commits", env.commit.dones));
     check_latency();
     counters_check();
+  endtask
+
+  // playbacks back to back
+
+  // a range for the next playback or readout, written while the last one runs
+  task chain_range(output int length);
+    length = 2 + env.rng.below(18);
+    env.write(RegSpyStart, env.rng.below(env.spy_ring.size()));
+    env.write(RegSpyLen, length);
+  endtask
+
+  // Playbacks, each started by a PLAY that completes in the second cycle after the one before
+  // ended, so that the decisions and due vectors of its last entries are still in flight when
+  // its first entry is read. A playback ends at its last entry, at a STOP in a drawn slot and
+  // phase, or at a STOP in the read of its last entry. Some are followed at once by a READ, and
+  // the last by an ARM whose capture stops on the next errored event. Every replayed decision is
+  // compared with the model and its captured due vector.
+  task spy_play_chain();
+    int     chains = 16;
+    int     length;
+    int     next_length;
+    int     expected;
+    int     ends     [string];
+    longint s;
+    longint done;
+    longint first;
+    longint last;
+    longint stop;
+    longint clear;
+    longint f;
+    void'($value$plusargs("chains=%d", chains));
+    regs_setup(env.rng.below(OutDelayDepth), 1, 0);
+    s = clear_slot(now_slot() + 8, 130);
+    capture(s, s + 120, 1, SpyArm);
+    spy_stopped_wait(400, "capture for the playbacks");
+
+    // the first PLAY in a drawn slot phase, each next one right after the end before it
+    chain_range(length);
+    done = slot_cycle(clear_slot(now_slot() + 8, 4)) + env.rng.below(4);
+    expected = 0;
+    for (int k = 0; k < chains; k++) begin
+      string what;
+      int    pick;
+      what = $sformatf("playback %0d", k);
+      command_done(SpyPlay, done, {what, ": PLAY"});
+      first = (done - env.base) / 4 + 2;
+      last = play_last_slot(first, length);
+      chain_range(next_length);
+      pick = env.rng.below(3);
+      if (pick == 0 || last < first + 3) begin
+        clear = slot_cycle(last) + 1;
+        expected += length;
+        ends["last entry"]++;
+      end else begin
+        // an entry read in the access cycle of the STOP is replayed, the next ones are dropped
+        stop = pick == 1 ? slot_cycle(last) :
+            slot_cycle(first + 1 + env.rng.below(int'(last - first - 1))) + env.rng.below(4);
+        command_done(SpyStop, stop, {what, ": STOP"});
+        clear = stop + 1;
+        expected += stop >= slot_cycle(last) ? length : play_slots(first, (stop - env.base) / 4);
+        ends[pick == 1 ? "STOP at the last entry" : "STOP before the last entry"]++;
+      end
+
+      // the next command completes in the second cycle after the end, set up as playing clears
+      done = clear + 1;
+      length = next_length;
+      if (k != chains - 1 && env.rng.chance(25)) begin
+        command_done(SpyRead, done, {what, ": READ right after the end"});
+        readout_wait({what, ": readout"});
+        chain_range(length);
+        done = slot_cycle(clear_slot(now_slot() + 6, 4)) + env.rng.below(4);
+        ends["readout"]++;
+      end
+    end
+    // an ARM right after the end of the last playback, whose capture stops on an errored event
+    // far enough ahead to be sent with its fault
+    f = event_slot((done - env.base) / 4 + 1, 10);
+    fault_at(f, 0, FaultMisalign);
+    command_done(SpyArm | SpyStopOnError, done, "ARM right after a playback");
+    spy_stopped_wait(400, "ARM right after a playback");
+    ring_check(10, event_slot((done - env.base) / 4 + 1, 1), f, "capture after a playback");
+    env.wait_cycles(2 * LatencySpec + OutDelayDepth);
+    env.check(env.board.replayed == expected, $sformatf(
+              "%0d replayed decisions, the playbacks give %0d", env.board.replayed, expected));
+    spy_readout(0, env.spy_ring.size(), 100);
+    foreach (ends[name]) $display("  %-28s %0d", name, ends[name]);
+    env.check(ends.num() == 4, $sformatf("%0d kinds of playback end", ends.num()));
+    finish();
   endtask
 endclass

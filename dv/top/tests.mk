@@ -57,3 +57,4 @@ TOP_TESTS += top:spy_stop_error
 TOP_TESTS += top:spy_stall
 TOP_TESTS += top:irq_random
 TOP_TESTS += top:mon_random
+TOP_TESTS += top:spy_play_chain

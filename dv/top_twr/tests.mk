@@ -45,3 +45,4 @@ TOP_TESTS += top_twr:spy_stop_error
 TOP_TESTS += top_twr:spy_stall
 TOP_TESTS += top_twr:irq_random
 TOP_TESTS += top_twr:mon_random
+TOP_TESTS += top_twr:spy_play_chain
