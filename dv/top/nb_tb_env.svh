@@ -1452,13 +1452,11 @@ class nb_env;
     if (play_queue.size() == 0) play_end("its last entry", 0);
   endfunction
 
-  // monitor windows: run start, restart, and every mon_length orbit starts
+  // Monitor windows: run start, restart, and every mon_length orbit starts. A run start after a
+  // disable ends the window that the run before left open, as a restart does. After a reset no
+  // window is open, and the first run start takes no snapshot.
   function void mon_slot(longint slot, bit restart_now);
-    if (slot == 0 && !restart_now) begin
-      mon_open();
-      return;
-    end
-    if (restart_now) begin
+    if (restart_now || slot == 0) begin
       mon_close(slot);
       mon_open();
       return;

@@ -1489,6 +1489,40 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
     wait (env.cycle >= slot_cycle(last));
   endtask
 
+  // A disable in the middle of a window of the given length, then a new run. Its run start ends
+  // the window left open with a snapshot in r + L - 1, r being the read of its first slot, unless
+  // the monitor is stopped. MON_SEQ is read set up delta cycles from that cycle.
+  task mon_run_again(int window, int delta);
+    longint    o;
+    longint    change;
+    int        seq;
+    nb_apb_txn txn;
+    string     what;
+    what = $sformatf("run start after a disable in a window of %0d orbits", window);
+    env.write(RegMonWindow, window);
+    while (env.mon_length != window) env.wait_cycles(4);
+    o = orbit_start(now_slot() + 1);
+    wait (env.cycle >= slot_cycle(o) + 4 * 150);
+    env.last_slot = now_slot() + 10;
+    while (env.window_open(env.last_slot) || env.window_open(env.last_slot + 1)) env.last_slot++;
+    env.stop_run();
+    env.drain();
+    seq = nbm_mon_read(int'(RegMonSeq));
+    env.upstream_restarts.delete();
+    env.first_slot = 0;
+    env.last_slot = 100000;
+    env.start_run(env.rng.below(4), 0);
+    change = env.base + LatencySpec - 1;
+    exact_access(0, RegMonSeq, 0, change + delta, txn);
+    env.check(txn.rdata == 32'((delta < 0 || window == 0) ? seq : seq + 1), $sformatf(
+              "%s: MON_SEQ %0d set up %0d cycles from r + L - 1, %0d before the run start", what,
+              txn.rdata, delta, seq));
+    env.check(nbm_mon_read(int'(RegMonSeq)) == (window == 0 ? seq : seq + 1), $sformatf(
+              "%s: the monitor model took %0d snapshots", what, nbm_mon_read(int'(RegMonSeq)) - seq));
+    o = orbit_start(now_slot() + 1);
+    wait (env.cycle >= slot_cycle(o) + 400);
+  endtask
+
   // Monitor windows of 0 to 3 orbits, with MON_WINDOW written at random and on window starts,
   // restarts, commits, faults, playbacks across window ends and decision registers changed,
   // every snapshot against the model
@@ -1505,6 +1539,9 @@ class nb_release_regs_tests extends nb_spy_edge_tests;
       mon_checker();
     join_none
     for (int round = 0; round < rounds; round++) mon_round(round);
+    mon_run_again(1, -2);
+    mon_run_again(2, -1);
+    mon_run_again(0, -1);
 
     // the last window ends with a snapshot
     env.write(RegMonWindow, 1);
