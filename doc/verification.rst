@@ -150,7 +150,8 @@ Bench                  What it checks
 ``top``                use cases 1, 2, 3 and 5 of the object build, directed corner
                        cases, the model cause before the first commit, spy and
                        monitors, ``SPY_START``, a stopped monitor, and the link,
-                       commit, reset, register and spy status tests listed below
+                       commit, reset, register, spy status, interrupt and monitor
+                       tests listed below
 ``top_twr``            use cases 1, 2 and 3 of the tower build, directed corner cases,
                        a restart in mid-copy, accesses that meet an epoch change, a
                        partly written model, the unmapped feature registers
@@ -218,9 +219,11 @@ the last row. The reference model then evaluates each event with the bank
 of its epoch. When an access completes in a read cycle in which the epoch
 changes, the testbench evaluates the event of that read first, with the
 old bank, and then applies the access with the commit completed. A
-``SPY_CTRL`` command or a ``CTRL.ENABLE`` clear that completes in a read
-cycle is likewise applied after that read, and a ``SPY_CTRL`` command that
-completes in slot phase 3 acts at the read of the next cycle. A playback
+``SPY_CTRL`` command, a ``CTRL.ENABLE`` clear or a ``MON_WINDOW`` write that
+completes in a read cycle is likewise applied after that read, so a monitor
+window that starts in the access cycle of a ``MON_WINDOW`` write takes the
+old length. A ``SPY_CTRL`` command that completes in slot phase 3 acts at
+the read of the next cycle. A playback
 holds a pending copy back until the cycle in which ``SPY_STATUS.playing``
 clears, and the copy can start in that cycle. A replayed
 event is evaluated by the model of the current epoch with its captured due
@@ -240,6 +243,14 @@ more has a counter advanced by such an event. Every other output of these
 events is compared as usual. A spy readout of entries captured under such
 a bank and the monitor's raw and pass counts of their window are not
 modeled.
+
+The monitor model of the testbench starts a window at the run start, at
+every restart and after every ``MON_WINDOW`` orbit starts, and moves the
+counts of the reference model to a snapshot when a window ends, in cycle
+``r + L - 1``. A run start after a disable ends the window that the run
+before left open, as a restart does, with a snapshot unless the monitor is
+stopped. After a reset no window is open, so the first run start takes no
+snapshot.
 
 The spy model of the top-level testbench keeps the captured entries with
 their decisions from the reference model, oldest first. It predicts the
@@ -295,8 +306,9 @@ computed from the row count of the build (``2 NUM_TREES + 5``), and the
 hand-built models move their bias so that the score rails are reached
 with few trees. Every top-level test of both builds but
 ``status_clear_read``, ``link_clear_set``, ``cause_clear_set``,
-``cause_clear_end``, ``sine_readback``, ``restart_edges`` and the six spy
-tests named below passes at 4, 8 and 32 trees, in runs outside CI with
+``cause_clear_end``, ``sine_readback``, ``restart_edges``, the six spy
+tests named below and the register, interrupt and monitor tests passes at
+4, 8 and 32 trees, in runs outside CI with
 ``-GNUM_TREES`` added to the bench file lists. ``status_clear_read`` was
 run at 4 and 128 trees in both builds, and so were
 ``spy_read_end_meet``, ``spy_play_end_meet``, ``spy_commit_play_end``,
@@ -352,7 +364,13 @@ late links, resync in mid-event, recovery      ``top_twr:uc3_tower`` (errored ev
 within one orbit                               the planned set), ``top:lead3_resync``
 Use case 4: replay equality and rate counters  ``top:uc4``, ``top_twr:uc4``, ``top:uc4_mon``,
 against the model                              ``top:spy_commit``, ``top:spy_random``,
-                                               ``top_twr:spy_random``
+                                               ``top_twr:spy_random``,
+                                               ``top:spy_stop_error`` and
+                                               ``top_twr:spy_stop_error`` (a wrapped ring
+                                               replayed whole), ``top:spy_play_chain``,
+                                               ``top_twr:spy_play_chain``,
+                                               ``top:mon_random``,
+                                               ``top_twr:mon_random``
 Use case 5: accuracy on the fitted ensemble,   ``top:uc5``
 list of differing events
 Equal pT values in the sort                    ``top:directed`` (all 16 equal, equal pairs
@@ -724,6 +742,127 @@ Test                               What it checks                               
                                    last entry
 ``top_twr:spy_disable_play``       the same in the tower build                                 14
 =================================  ==========================================================  =====
+
+Register, interrupt and monitor tests
+-------------------------------------
+
+The tests below check the register map at the top level, the status
+registers at their sampling cycles, the spy at its stop-on-error and
+back-pressure edges, and the interrupt and the monitor windows under random
+traffic. Each compares every decision with the models at its cycle and
+every readout beat with the spy model. The random tests draw from the
+bench's seed (``+seed``, 1 by default), print the count of each kind of
+case, and fail when a kind that they are written for does not occur. The
+last column is the CPU time of
+one run at 128 trees, two tests at a time, with the bench built without
+coverage.
+
+==========================  ==========================================================  =====
+Test                        What it checks                                              CPU s
+==========================  ==========================================================  =====
+``top:reg_map``             every word address read after reset against the register    21
+                            table of the interface specification, with its reset
+                            value, and ``pslverr`` with a read of 0 at every unmapped
+                            word and at the three unaligned byte addresses of every
+                            register. Each register is written while disabled with all
+                            ones, zero and random words: RW fields keep their bits and
+                            drop the reserved ones, RO registers, ``INT_CAUSE`` and
+                            ``LINK_STATUS`` keep their values, the timing fields are
+                            written at and beyond their limits with reserved bits set
+                            (``ORBIT_LEN`` below ``QUIET_LEN`` is taken), ``SPY_LEN``
+                            is judged on bits 9:0 and ``SPY_CTRL`` takes one command
+                            or none. ``MODEL_ADDR`` steps after each access that is
+                            not refused, and rows that do not exist and partial
+                            strobes are refused and leave it. Timing writes are
+                            refused while enabled, a ``RESYNC`` with ``ENABLE`` clear
+                            starts nothing, a commit request while disabled stays
+                            pending, writes to every unmapped word change nothing and
+                            a reset restores every value. A run then writes all ones
+                            to every RO register under traffic
+``top_twr:reg_map``         the same in the tower build, where the object feature       12
+                            registers and the registers of links 1 to 3 are unmapped
+``top:orbit_regs``          ``CROSSING``, ``ORBIT_COUNT`` and ``STATUS`` read with      23
+                            random gaps, so that their setup phases fall in every slot
+                            phase, against the alignment model in the setup cycle, in
+                            orbits of 400, 37 and 16 crossings. Reads run back to back
+                            from two cycles before to six cycles after the read of
+                            orbit starts, of restarts by the pin and by
+                            ``CTRL.RESYNC``, and of a restart replaced by a second
+                            resync five cycles after the first
+``top_twr:orbit_regs``      the same in the tower build                                 17
+``top:spy_stop_error``      ``STOP_ON_ERROR`` with the model cause on the first event   20
+                            read before the first commit, with an errored first entry,
+                            with an ``ARM`` in the read cycle of an errored event,
+                            which it does not capture, with the error on the 512th
+                            entry (ring full, ``SPY_FIRST`` 0) and on the 513th
+                            (``SPY_FIRST`` 1), with the bit set and cleared by a
+                            ``SPY_CTRL`` write with no command in mid-capture, with
+                            two errored events in a row, and with a ``STOP`` in the
+                            read cycle of the errored event and in the slot before it.
+                            ``irq_o`` rises for ``SPY_STOPPED`` at ``r + L + 1``, the
+                            ring holds the entries of the capture rule, the readout
+                            matches and the newest entry replays as errored. The whole
+                            wrapped ring is then replayed from entry 300 across two
+                            quiet windows and a restart
+``top_twr:spy_stop_error``  the same in the tower build                                 17
+``top:spy_stall``           a readout of a wrapped ring of 512 entries, with            39
+                            ``spy_tready_i`` low from before the ``READ`` for two
+                            orbits while a commit completes, stalls of 3,000, 1,500
+                            and 1,000 cycles on the info beat, the last beat and a
+                            payload beat of entries, 3 % and 50 % ready, and the last
+                            beat held for 2,500 cycles and let go in a chosen cycle.
+                            In every stall ``ARM``, ``READ`` and ``PLAY`` are refused,
+                            ``STOP`` changes nothing, the waiting beat, ``SPY_STATUS``
+                            and ``SPY_FIRST`` hold, and traffic, faults and one-orbit
+                            monitor windows go on. ``SPY_DONE`` rises two cycles after
+                            the last beat. A reset follows with the stream stalled in
+                            mid-entry, and another in mid-playback. After each,
+                            ``spy_tvalid_o`` stays low, ``SPY_STATUS`` reads 0, a
+                            ``READ`` or ``PLAY`` is refused, and a new capture with
+                            its readout or playback runs
+``top_twr:spy_stall``       the same in the tower build                                 33
+``top:irq_random``          every cause raised under traffic with faults, captures,     19
+                            readouts, playbacks, commits that complete or abort and
+                            restarts by the pin and by ``CTRL.RESYNC``. ``INT_CAUSE``
+                            clears of random bits, ``INT_ENABLE`` writes and
+                            ``LINK_STATUS`` clears come at random times, and clears of
+                            random bits are placed one cycle before, in and one cycle
+                            after the set cycle of ``EVENT_ERROR``, ``LINK_ERROR``,
+                            ``MON_SNAPSHOT``, ``RESYNC``, ``SPY_STOPPED`` and
+                            ``SPY_DONE``. ``irq_o`` is compared in every cycle and
+                            every ``INT_CAUSE`` read in its completion cycle.
+                            ``LINK_STATUS`` reads are compared with the alignment
+                            model at the end of the cycle before their setup phase,
+                            and ``LINK_ERRORS`` reads where the count stood still over
+                            the four cycles up to it
+``top_twr:irq_random``      the same in the tower build                                 17
+``top:mon_random``          monitor windows of 0 to 3 orbits, with ``MON_WINDOW``       45
+                            written at random and one cycle before, in and one cycle
+                            after the read of an orbit start and of a restart,
+                            restarts by the pin and by ``CTRL.RESYNC``, commits,
+                            faults, playbacks across the end of a window, and
+                            ``MASK``, ``VETO`` and ``PRESCALE`` changed inside quiet
+                            windows. Three disables in mid-window are each followed by
+                            a new run, whose run start ends the window left open with
+                            a snapshot unless the monitor is stopped, with ``MON_SEQ``
+                            read set up two cycles and one cycle before ``r + L - 1``.
+                            Every snapshot register is compared with the reference
+                            model, and ``MON_SEQ`` before and after it
+``top_twr:mon_random``      the same in the tower build                                 40
+``top:spy_play_chain``      16 playbacks of drawn ranges, each ``PLAY`` completing in   8
+                            the second cycle after the end of the one before, so that
+                            its first entries are read while the last decisions of the
+                            one before are in flight. Playbacks end at their last
+                            entry, at a ``STOP`` in a drawn slot and phase or at a
+                            ``STOP`` in the read of the last entry, some are followed
+                            at once by a ``READ``, and the last by an ``ARM`` whose
+                            capture stops on an errored event. Every replayed decision
+                            is compared with the reference model and its captured due
+                            vector, and their count with the ends
+``top_twr:spy_play_chain``  the same in the tower build                                 6
+==========================  ==========================================================  =====
+
+These tests have been run at 128 trees only.
 
 Planted test bugs
 -----------------

@@ -214,6 +214,22 @@ by a test or by reasoning, with its reason.
   captured under a model with words never written since reset, nor the
   monitor's raw and pass counts of their window, which the specification
   leaves undefined. A test that read them would fail on those fields.
+- The top-level testbench fails a replayed decision that differs from its
+  capture when no commit has completed since the `ARM`, also when `MASK`,
+  `VETO`, `DEFAULT_WORD` or `DEFAULT_ACCEPT` changed in between, which the
+  specification allows. The tests change them only where no playback of
+  an earlier capture follows.
+- The interface specification does not say in so many words that a run
+  start after a disable ends the monitor window that the run before left
+  open. The design takes a snapshot of that window in `r + L - 1` of the
+  new run start, as at a restart, and the testbench models it so
+  (`top:mon_random`).
+- The interface specification gives no cycle in which `EVENT_COUNT`,
+  `ERROR_COUNT` and `LINK_ERRORS` count an event or a record, so the tests
+  compare them only where they stand still. It also gives no order for a
+  `SPY_CTRL` write with no command, which only sets `STOP_ON_ERROR`,
+  against an errored event read in its access cycle. The testbench applies
+  such a write before that read, and no test places one there.
 - Assertions on unknown values (`NB_ASSERT_KNOWN`) cannot fail in
   Verilator, which has two states. Flops without a reset that are read
   before their first write are shown only by the scoreboards of the
