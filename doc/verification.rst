@@ -760,7 +760,7 @@ coverage.
 ==========================  ==========================================================  =====
 Test                        What it checks                                              CPU s
 ==========================  ==========================================================  =====
-``top:reg_map``             every word address read after reset against the register    21
+``top:reg_map``             every word address read after reset against the register    19
                             table of the interface specification, with its reset
                             value, and ``pslverr`` with a read of 0 at every unmapped
                             word and at the three unaligned byte addresses of every
@@ -779,9 +779,9 @@ Test                        What it checks                                      
                             pending, writes to every unmapped word change nothing and
                             a reset restores every value. A run then writes all ones
                             to every RO register under traffic
-``top_twr:reg_map``         the same in the tower build, where the object feature       12
+``top_twr:reg_map``         the same in the tower build, where the object feature       14
                             registers and the registers of links 1 to 3 are unmapped
-``top:orbit_regs``          ``CROSSING``, ``ORBIT_COUNT`` and ``STATUS`` read with      23
+``top:orbit_regs``          ``CROSSING``, ``ORBIT_COUNT`` and ``STATUS`` read with      21
                             random gaps, so that their setup phases fall in every slot
                             phase, against the alignment model in the setup cycle, in
                             orbits of 400, 37 and 16 crossings. Reads run back to back
@@ -789,8 +789,8 @@ Test                        What it checks                                      
                             orbit starts, of restarts by the pin and by
                             ``CTRL.RESYNC``, and of a restart replaced by a second
                             resync five cycles after the first
-``top_twr:orbit_regs``      the same in the tower build                                 17
-``top:spy_stop_error``      ``STOP_ON_ERROR`` with the model cause on the first event   20
+``top_twr:orbit_regs``      the same in the tower build                                 20
+``top:spy_stop_error``      ``STOP_ON_ERROR`` with the model cause on the first event   22
                             read before the first commit, with an errored first entry,
                             with an ``ARM`` in the read cycle of an errored event,
                             which it does not capture, with the error on the 512th
@@ -800,12 +800,13 @@ Test                        What it checks                                      
                             two errored events in a row, and with a ``STOP`` in the
                             read cycle of the errored event and in the slot before it.
                             ``irq_o`` rises for ``SPY_STOPPED`` at ``r + L + 1``, the
-                            ring holds the entries of the capture rule, the readout
-                            matches and the newest entry replays as errored. The whole
-                            wrapped ring is then replayed from entry 300 across two
-                            quiet windows and a restart
-``top_twr:spy_stop_error``  the same in the tower build                                 17
-``top:spy_stall``           a readout of a wrapped ring of 512 entries, with            39
+                            ring holds the entries of the capture rule, ``READ`` and
+                            ``PLAY`` are refused and a ``STOP`` changes nothing in the
+                            drain, the readout matches and the newest entry replays as
+                            errored. The whole wrapped ring is then replayed from
+                            entry 300 across two quiet windows and a restart
+``top_twr:spy_stop_error``  the same in the tower build                                 18
+``top:spy_stall``           a readout of a wrapped ring of 512 entries, with            42
                             ``spy_tready_i`` low from before the ``READ`` for two
                             orbits while a commit completes, stalls of 3,000, 1,500
                             and 1,000 cycles on the info beat, the last beat and a
@@ -820,8 +821,8 @@ Test                        What it checks                                      
                             ``spy_tvalid_o`` stays low, ``SPY_STATUS`` reads 0, a
                             ``READ`` or ``PLAY`` is refused, and a new capture with
                             its readout or playback runs
-``top_twr:spy_stall``       the same in the tower build                                 33
-``top:irq_random``          every cause raised under traffic with faults, captures,     19
+``top_twr:spy_stall``       the same in the tower build                                 36
+``top:irq_random``          every cause raised under traffic with faults, captures,     21
                             readouts, playbacks, commits that complete or abort and
                             restarts by the pin and by ``CTRL.RESYNC``. ``INT_CAUSE``
                             clears of random bits, ``INT_ENABLE`` writes and
@@ -836,7 +837,7 @@ Test                        What it checks                                      
                             and ``LINK_ERRORS`` reads where the count stood still over
                             the four cycles up to it
 ``top_twr:irq_random``      the same in the tower build                                 17
-``top:mon_random``          monitor windows of 0 to 3 orbits, with ``MON_WINDOW``       45
+``top:mon_random``          monitor windows of 0 to 3 orbits, with ``MON_WINDOW``       44
                             written at random and one cycle before, in and one cycle
                             after the read of an orbit start and of a restart,
                             restarts by the pin and by ``CTRL.RESYNC``, commits,
@@ -848,8 +849,8 @@ Test                        What it checks                                      
                             read set up two cycles and one cycle before ``r + L - 1``.
                             Every snapshot register is compared with the reference
                             model, and ``MON_SEQ`` before and after it
-``top_twr:mon_random``      the same in the tower build                                 40
-``top:spy_play_chain``      16 playbacks of drawn ranges, each ``PLAY`` completing in   8
+``top_twr:mon_random``      the same in the tower build                                 39
+``top:spy_play_chain``      16 playbacks of drawn ranges, each ``PLAY`` completing in   6
                             the second cycle after the end of the one before, so that
                             its first entries are read while the last decisions of the
                             one before are in flight. Playbacks end at their last
@@ -859,10 +860,14 @@ Test                        What it checks                                      
                             capture stops on an errored event. Every replayed decision
                             is compared with the reference model and its captured due
                             vector, and their count with the ends
-``top_twr:spy_play_chain``  the same in the tower build                                 6
+``top_twr:spy_play_chain``  the same in the tower build                                 5
 ==========================  ==========================================================  =====
 
-These tests have been run at 128 trees only.
+These tests pass at 8 and 128 trees in both builds. The runs at 8 trees
+were made outside CI with ``-GNUM_TREES=8`` added to the bench file lists.
+``irq_random``, ``mon_random``, ``spy_play_chain`` and ``spy_stall`` also
+passed in both builds with ``+seed=2``, ``+seed=3`` and ``+seed=5``, outside
+CI.
 
 Planted test bugs
 -----------------
