@@ -11,6 +11,7 @@ typedef class nb_end_clear_tests;
 typedef class nb_review_tests;
 typedef class nb_bench_tests;
 typedef class nb_release_model_tests;
+typedef class nb_release_regs_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -91,7 +92,10 @@ class nb_tests;
                                                  "mon_run_start", "play_link_en",
                                                  "shadow_readback", "commit_window",
                                                  "commit_errored", "epoch_wrap", "model_random",
-                                                 "commit_coincide", "restart_copy_read"})) begin
+                                                 "commit_coincide", "restart_copy_read",
+                                                 "reg_map", "orbit_regs",
+                                                 "spy_stop_error", "spy_stall", "irq_random",
+                                                 "mon_random", "spy_play_chain"})) begin
       $display("TEST FAILED: test %s is not written for the tower build", name);
       $fatal(1, "unknown test");
     end
@@ -155,6 +159,11 @@ class nb_tests;
           "commit_coincide", "restart_copy_read": begin
         nb_release_model_tests release_model = new(env);
         release_model.run_release_model(name);
+      end
+      "reg_map", "orbit_regs", "spy_stop_error", "spy_stall", "irq_random", "mon_random",
+          "spy_play_chain": begin
+        nb_release_regs_tests regs = new(env);
+        regs.run_regs(name);
       end
       "uc5": uc5();
       "model_cause": model_cause();
