@@ -105,8 +105,8 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
-| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +469.1 ps, `nb_top_twr` +822.7 ps, engine as a macro | `make synth` |
-| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +535.4 ps | `make -C syn synth-unit` |
+| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +549.6 ps, `nb_top_twr` +853.5 ps, engine as a macro | `make synth` |
+| WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +484.5 ps | `make -C syn synth-unit` |
 | Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_mdl`, the tree engine and three blocks of `nb_feat` passed. `nb_tree` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` |
@@ -325,6 +325,6 @@ by a test or by reasoning, with its reason.
   `running_o` pass the enable from `nb_csr` through a gate. The layout of
   `nb_ttc` times its part of these paths against the port budgets. The
   synthesis of `nb_top_obj` at 128 trees times them whole at WC without
-  wires, with +1142.1 ps into the commit start and +1364.7 ps into the
-  `STATUS` answer flop, and the same pin sets the worst path of that top
-  (+469.1 ps into the orbit counter). No layout of a top has timed them.
+  wires, with +1072.2 ps into the commit start and +1463.4 ps into the
+  `STATUS` answer flop, and +658.1 ps from the same pin into the orbit
+  counter. No layout of a top has timed them.
