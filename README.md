@@ -126,7 +126,7 @@ did not reach.
 | `nb_ttc` | `4d75d38` | 1,961 | none | 246 | 44.4 % | +730.9 / +37.7 | +1212.3 / +39.1 | 0 | 0 / 0 | 3 min 11 s | 1.95 | `make -C syn pnr-unit UNIT=nb_ttc` |
 | `nb_lnk` | `0a6d5f3` | 33,912 | none | 5,096 | 42.7 % | +340.9 / +27.3 | +1046.4 / +28.7 | 0 | 0 / 0 | 59 min 54 s | 13.38 | `make -C syn pnr-unit UNIT=nb_lnk` |
 | `nb_sort` | `88a28dd` | 12,961 | none | 2,053 | not recorded | +1023.0 / +17.5 | +1429.8 / +24.9 | 0 | 0 / 0 | 1 h 6 min 41 s | 8.82 | `make -C syn pnr-unit UNIT=nb_sort` |
-| `nb_mon` | `d7e7e0d` | 21,656 | none | 3,375 | not recorded | +340.8 / +45.9 | +865.3 / +20.6 | 0 | 0 / 0 | 1 h 11 min 57 s | 9.09 | `make -C syn pnr-unit UNIT=nb_mon` |
+| `nb_mon` | `0a6d5f3` | 21,936 | none | 3,398 | 41.0 % | +793.9 / +41.9 | +1280.4 / +25.7 | 0 | 0 / 0 | 50 min 10 s | 8.05 | `make -C syn pnr-unit UNIT=nb_mon` |
 | `nb_csr` | `4d75d38` | 9,586 | none | 1,144 | 47.2 % | +586.4 / +43.4 | +1003.6 / +39.9 | 0 | 0 / 0 | 14 min 42 s | 3.75 | `make -C syn pnr-unit UNIT=nb_csr` |
 | `nb_acc` | `4d75d38` | 10,392 | none | 1,347 | 41.3 % | +627.3 / +55.9 | +1250.5 / +40.2 | 0 | 0 / 0 | 17 min 21 s | 4.21 | `make -C syn pnr-unit UNIT=nb_acc` |
 | `nb_tree_engine` (block) | `85b5af7` | 48,492 | none | 7,576 | 42.7 % | +621.0 / +12.5 | +1429.9 / +24.8 | 0 | 0 / 0 | 1 h 10 min 8 s | 17.94 | `make -C syn pnr-unit UNIT=nb_tree` |
