@@ -130,6 +130,7 @@ did not reach.
 | `nb_csr` | `4d75d38` | 9,586 | none | 1,144 | 47.2 % | +586.4 / +43.4 | +1003.6 / +39.9 | 0 | 0 / 0 | 14 min 42 s | 3.75 | `make -C syn pnr-unit UNIT=nb_csr` |
 | `nb_acc` | `4d75d38` | 10,392 | none | 1,347 | 41.3 % | +627.3 / +55.9 | +1250.5 / +40.2 | 0 | 0 / 0 | 17 min 21 s | 4.21 | `make -C syn pnr-unit UNIT=nb_acc` |
 | `nb_tree_engine` (block) | `85b5af7` | 48,492 | none | 7,576 | 42.7 % | +621.0 / +12.5 | +1429.9 / +24.8 | 0 | 0 / 0 | 1 h 10 min 8 s | 17.94 | `make -C syn pnr-unit UNIT=nb_tree` |
+| `nb_sort` (block) | `0a6d5f3` | 13,147 | none | 2,065 | 42.4 % | +1026.2 / +18.0 | +1430.9 / +18.8 | 0 | 0 / 0 | 56 min 27 s | 6.24 | `make -C syn harden UNIT=nb_sort VARIANT=block` |
 | `nb_feat_pair` (block) | `4d75d38` | 14,439 | none | 1,789 | 40.1 % | +809.4 / +35.3 | +1447.6 / +30.4 | 0 | 0 / 0 | 20 min 0 s | 5.24 | `make -C syn harden UNIT=nb_feat_pair VARIANT=block` |
 | `nb_feat_mht` (block) | `4d75d38` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 14 min 50 s | 5.54 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
 | `nb_feat_sine` (block) | `4d75d38` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 28 min 31 s | 7.01 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
