@@ -89,7 +89,7 @@ SDC. `nb_tree` at 32 trees is assembled from 8 hardened tree engines,
 because it does not fit one flat run on a 24 GB machine, and `nb_feat`
 from its sub-blocks in the same way. Every other unit is laid out flat
 and whole. The layout table under Measured results says which units
-have been laid out. The tree engine and three blocks of `nb_feat` have
+have been laid out. The tree engine and the four blocks of `nb_feat` have
 passed, and neither `nb_tree` nor `nb_feat` has yet. `make gate` runs the
 8-tree netlist of the object build in Icarus, and three tests of the
 top-level testbench on the 4-tree netlist of the tower build in Verilator
@@ -107,13 +107,13 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
 | WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +549.6 ps, `nb_top_twr` +853.5 ps, engine as a macro | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +484.5 ps | `make -C syn synth-unit` |
-| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_mdl`, the tree engine and three blocks of `nb_feat` passed. `nb_tree` and `nb_spy` missed, and `nb_lnk`, `nb_dec` and `nb_feat` were not run (layout table below) | `make pnr` |
+| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_lnk`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_dec`, `nb_mdl`, the tree engine and the four blocks of `nb_feat` passed. `nb_tree` and `nb_spy` missed after their attempts, and `nb_feat` in its first (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` |
-| Code coverage | 90 % of lines and of branches, every cover point | lines 92.5 % (1,085 of 1,173), branches 96.1 % (1,445 of 1,504), cover points 27 of 27 | `make coverage` |
+| Code coverage | 90 % of lines and of branches, every cover point | lines 92.9 % (1,091 of 1,175), branches 96.4 % (1,454 of 1,508), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 62 rows: 57 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding, fold sequence | 26 of 26 proved, 3 of 3 reach tasks reached, concurrent forms pass in 55 of 55 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 578 s with `JOBS=5` on 8 cores, 296 tests | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 3,343 s with `JOBS=2` on 8 cores beside two layouts, 330 tests; the last run alone, with `JOBS=6` on an earlier copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
 
 The layouts gave the figures below (Implementation results, Layout, says
 how each was taken). The RTL column gives the commit that each run was
@@ -135,6 +135,8 @@ did not reach.
 | `nb_feat_mht` (block) | `4d75d38` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 14 min 50 s | 5.54 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
 | `nb_feat_sine` (block) | `4d75d38` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 28 min 31 s | 7.01 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
 | `nb_tree`, 32 trees, missed | `a897895` | not reached | 8 `nb_tree_engine` | not reached | not recorded | not recorded | not reached | not reached | not reached | stopped after 72 min | not recorded | `make -C syn pnr-unit UNIT=nb_tree` |
+| `nb_feat`, missed (first attempt) | `0a6d5f3` | not reached | `nb_sort`, `nb_feat_pair`, `nb_feat_mht`, 4 `nb_feat_sine` | not reached | 40 % (placement) | not reached / -277.1 after clock tree synthesis | not reached | not reached | not reached | stopped after 6 min 24 s | 0.98 | `make -C syn pnr-unit UNIT=nb_feat` |
+| `nb_dec` | `5f33570` | 36,624 | 2 `fakeregfile_64x64` | 4,716 | 41.7 % | +408.0 / +42.9 | +1077.7 / +16.2 | 0 | 0 / 0 | 1 h 5 min 36 s | 12.38 | `make -C syn pnr-unit UNIT=nb_dec` |
 | `nb_mdl` | `0a6d5f3` | 21,099 | 16 `fakeram7_256x32` | 2,931 | 40.6 % | +709.8 / +62.4 | +1181.7 / +24.1 | 0 | 0 / 0 | 41 min 41 s | 13.06 | `make -C syn pnr-unit UNIT=nb_mdl` |
 | `nb_spy`, missed | `0ca5459` | not reached | 8 `fakeram7_256x256`, 6 `fakeram7_256x32` | not reached | 30 % (floorplan) | +709.3 after clock tree synthesis / not reached | not reached | not reached | not reached | stopped after 2 h | not recorded | `make -C syn pnr-unit UNIT=nb_spy` |
 
@@ -148,17 +150,23 @@ bench copy apart.
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- Layout (`make pnr`) is not complete. `nb_ttc`, `nb_acc` and `nb_mdl`
-  passed on the present RTL, and so did the blocks `nb_feat_pair`, `nb_feat_mht`
-  and `nb_feat_sine` of `nb_feat`. Three more passed on RTL that has
-  changed since only in names or in lines that are not logic, so their
-  figures stand without a new run: `nb_csr` (its range compare is now the
-  package function `addr_in_range`, with the same expression), the tree
-  engine block (a wrapped line, comments, assertions and a cover point)
-  and `nb_sort` (assertion names, lint waivers, comments and a cover
-  point). `nb_mon` was laid out on a copy whose logic has changed since,
-  so it must be laid out again. `nb_lnk`, `nb_dec` and `nb_feat` have not
-  been laid out, nor `nb_sort` as a block of `nb_feat`.
+- Layout (`make pnr`) is not complete. `nb_ttc`, `nb_lnk`, `nb_acc`,
+  `nb_dec`, `nb_mdl` and `nb_mon` passed on the present RTL, and so did the four
+  blocks of `nb_feat`. Three more passed on RTL that has changed since
+  only in names or in lines that are not logic, so their figures stand
+  without a new run: `nb_csr` (its range compare is now the package
+  function `addr_in_range`, with the same expression), the tree engine
+  block (a wrapped line, comments, assertions and a cover point) and
+  `nb_sort` as a unit (assertion names, lint waivers, comments and a cover
+  point). The RTL of commit `0a6d5f3`, on which most of these ran,
+  differs from the present one only in `nb_dec` and its instance in
+  `nb_core`.
+- `nb_feat` has not passed in its first attempt around its four routed
+  blocks. Clock tree synthesis left the top-level flops with latencies
+  from 292.6 to 933.4 ps at WC, one leaf buffer adding 518.6 ps, and hold
+  repair stopped at its buffer limit with -277.1 ps left on the delay
+  register of the ranked objects (from -348.3 ps). Its second attempt has
+  not been run.
 - `nb_tree` at 32 trees has not passed in two attempts around 8 routed
   engines. The first stopped in clock tree synthesis with -237.7 ps of
   hold left on the engine inputs, because detailed placement moved a
