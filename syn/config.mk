@@ -98,9 +98,14 @@ ifeq ($(UNIT),nb_spy)
 endif
 
 # The tree engine places its pins by group, so that nb_tree can face the
-# feature edges of two rows of engines across one channel.
+# feature edges of two rows of engines across one channel. Its core is twice
+# as wide as it is high and a little less full than the others, so that the
+# 1,026 feature pins on its lower edge lie one every four tracks and the
+# gather logic behind them has room to route.
 ifeq ($(UNIT),nb_tree_engine)
   export IO_CONSTRAINTS = $(SYN_DIR)/nb_tree_engine_pins.tcl
+  export CORE_ASPECT_RATIO = 0.5
+  export CORE_UTILIZATION = 36
 endif
 
 # The nb_sort and nb_feat_pair blocks put their outputs and clock on the edge
@@ -116,11 +121,13 @@ endif
 # nb_tree places its engines in two rows whose feature edges face one channel
 # across the middle of the core (syn/nb_tree_geometry.tcl). The feature
 # inputs enter that channel from the west edge. The core is a little larger
-# than the utilization target alone gives, for the channels around the rows.
+# than the utilization target alone gives, for the channels around the rows,
+# and twice as wide as high for four of the wide engines in a row.
 ifeq ($(UNIT)$(strip $(HARD_BLOCKS)),nb_treenb_tree_engine)
   export MACRO_PLACEMENT_TCL = $(SYN_DIR)/nb_tree_macros.tcl
   export IO_CONSTRAINTS = $(SYN_DIR)/nb_tree_pins.tcl
   export CORE_UTILIZATION = 35
+  export CORE_ASPECT_RATIO = 0.5
 endif
 
 # nb_feat places nb_sort and nb_feat_pair in the lower corners with their
