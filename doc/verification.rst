@@ -215,6 +215,51 @@ have one bin. A top-level test also fails when it ends with a decision
 still expected, a spy readout beat still due or a playback entry not yet
 replayed, so a test must wait for its last decision before it ends.
 
+The use-case tests with a random trigger menu draw ``MASK`` as the AND of
+three random words and take ``VETO`` from algorithms that fire rarely.
+These are ``uc1``, ``uc2``, ``uc3``, ``uc3_random``, ``uc4``, ``uc4_mon``
+and ``uc2_resync`` of the object build and ``uc1``, ``uc2`` and ``uc4`` of
+the tower build. Before the run the testbench draws 1,000 sample events in
+the way the run draws its own, from a generator seeded by the run's, and
+evaluates on them every model that the test loads from the case files.
+Scores and raw results are formed with the leaves of the reference model
+and the score and cut rules of the interface specification. Unmasked
+algorithms are then taken in random order into ``VETO`` as long as the
+share of sample events with a raw bit in ``VETO`` stays within a target
+drawn from 20 to 60 percent under each of those models. When no
+algorithm fits alone, the one with the smallest share is taken. Prescales
+stay random. A veto of random words alone, about four algorithms at common
+rates (5 to 95 percent in the case files), would veto nearly every event
+and leave the accept at 0 almost throughout. ``uc5`` keeps
+the settings of the fit (no mask and prescales of 1) and takes its veto
+in the same way from its own 2,000 events, and its list of differing
+events applies that veto to the floating-point decision. ``uc3_tower``
+keeps a fixed menu with no mask or veto. The variant models that
+``uc2_resync`` builds during its run play no part in the draw.
+
+Each of these tests, ``uc3_tower`` and ``uc5`` included, prints how many
+unerrored live decisions it compared and how many of them have an accept
+of 1. It fails unless the accept is 1 on at least 5 percent of them and 0
+on at least 5 percent. The counts are those of the reference model, which
+every compared decision must match.
+
+=======================  ===================  =========  =============
+Test                     Decisions compared   Accept 1   Make target
+=======================  ===================  =========  =============
+``top:uc1``              20,000               15,158     ``make test``
+``top:uc2``              18,949               15,674     ``make test``
+``top:uc2_resync``       6,620                3,799      ``make test``
+``top:uc3``              2,226                1,598      ``make test``
+``top:uc3_random``       3,349                2,632      ``make test``
+``top:uc4``              8,964                7,849      ``make test``
+``top:uc4_mon``          1,457                744        ``make test``
+``top:uc5``              2,000                1,213      ``make test``
+``top_twr:uc1``          20,000               9,797      ``make test``
+``top_twr:uc2``          18,949               10,016     ``make test``
+``top_twr:uc3_tower``    1,305                1,139      ``make test``
+``top_twr:uc4``          8,964                6,221      ``make test``
+=======================  ===================  =========  =============
+
 The top-level testbench predicts every commit from the specification: the
 cycle the copy starts, the abort when a window closes, a restart takes
 effect or the block is disabled, and the epoch change in the cycle after

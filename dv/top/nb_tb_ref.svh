@@ -30,6 +30,8 @@ class nb_scoreboard;
   int        accepted;
   int        word_bits;
   int        vetoed;
+  int        live_compared;
+  int        live_accepts;
   int        replayed;
   int        unknown_words;
   int        rail_high;
@@ -120,6 +122,11 @@ class nb_scoreboard;
                    item.check_score ? "" : ", score not compared"
                ));
     if (item.playback) replayed++;
+    // accept counts of the model, over the decisions whose word and accept were compared
+    if (!item.playback && !item.error && !item.word_unknown) begin
+      live_compared++;
+      if (item.accept) live_accepts++;
+    end
     if (item.last_beat >= 0 && item.check_score) begin
       latency = int'(cycle - item.last_beat) - out_delay;
       if (histogram.exists(latency)) histogram[latency]++;

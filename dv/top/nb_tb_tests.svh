@@ -33,6 +33,10 @@ class nb_tests;
   // how an accepted PLAY ends: drawn, at its end, by a STOP at its last entry or before it
   enum {StopDrawn, StopNone, StopAtLast, StopBefore} stop_mode;
   nb_tests_model                                     model_tests;
+  // the models of a use-case run, whose raw rates on sample events choose its veto
+  nb_ensemble                                        menu_models          [$];
+  // each accept value on at least this percentage of the unerrored live decisions
+  localparam int AcceptShareMin = 5;
 
   function new(nb_env env);
     this.env = env;
@@ -240,7 +244,8 @@ class nb_tests;
     env.write(RegDefaultWord, env.rng.word());
     env.write(RegDefaultAccept, env.rng.below(2));
     mask = env.rng.word() & env.rng.word() & env.rng.word();
-    veto = env.rng.word() & env.rng.word() & env.rng.word() & ~mask;
+    if (menu_models.size() != 0) veto = rare_veto(mask);
+    else veto = env.rng.word() & env.rng.word() & env.rng.word() & ~mask;
     env.write(RegMask, mask);
     env.write(RegVeto, veto);
     for (int a = 0; a < 32; a++) begin
@@ -263,11 +268,140 @@ class nb_tests;
     env.write(RegIntEnable, 32'h1F);
   endtask
 
+  // raw words of a model over feature vectors, from the leaves of the reference model
+  function void sample_raw(nb_ensemble model, bit [1023:0] features[$], ref bit [31:0] raw[$]);
+    row_t        rows[int];
+    int          bias[ 4];
+    bit   [63:0] cuts[32];
+    foreach (model.rows[i]) rows[model.rows[i]] = model.data[i];
+    for (int c = 0; c < 4; c++) begin
+      bias[c] = rows.exists(RowBias) ? int'(score_t'(rows[RowBias][18*c+:18])) : 0;
+    end
+    for (int a = 0; a < 32; a++) begin
+      cuts[a] = rows.exists(RowCutBase + a / 8) ? rows[RowCutBase+a/8][64*(a%8)+:64] : '0;
+    end
+    foreach (features[e]) begin
+      int        sum  [4];
+      int        score[4];
+      bit [31:0] word;
+      sum = bias;
+      for (int t = 0; t < int'(env.num_trees); t++) begin
+        bit [1023:0] record;
+        int          c;
+        if (!rows.exists(2 * t) || !rows.exists(2 * t + 1)) continue;
+        record = {rows[2*t+1], rows[2*t]};
+        c = TbBuild == BuildTower ? 0 : nbm_tree_class_of(record);
+        sum[c] += nbm_tree_leaf(record, features[e]);
+      end
+      for (int c = 0; c < 4; c++) begin
+        score[c] = TbBuild == BuildTower && c > 0 ? 0 : nbm_sat_score(sum[c]);
+      end
+      for (int a = 0; a < 32; a++) begin
+        bit pass_a;
+        bit pass_b;
+        pass_a  = score[cuts[a][19:18]] >= int'(score_t'(cuts[a][17:0]));
+        pass_b  = !cuts[a][40] || score[cuts[a][39:38]] >= int'(score_t'(cuts[a][37:20]));
+        word[a] = pass_a && pass_b;
+      end
+      raw.push_back(word);
+    end
+  endfunction
+
+  // The veto takes unmasked algorithms in random order while the share of sample events that
+  // it vetoes, under the worst of the run's models, stays within a target drawn from 20 to 60
+  // percent, or the rarest alone when none fits. A veto of algorithms at common rates vetoes
+  // nearly every event.
+  function bit [31:0] rare_veto(bit [31:0] mask, bit [1023:0] payloads[$] = '{});
+    int             sample_events;
+    nb_rng          run_rng;
+    bit    [1023:0] features      [$];
+    bit    [  31:0] raw           [$];
+    int             candidates    [$];
+    int             target;
+    int             share;
+    bit    [  31:0] veto;
+    int             lowest;
+    int             lowest_rate;
+
+    // the run's own events, or a sample drawn as the run draws its own from a generator seeded
+    // by the run's
+    sample_events = payloads.size() != 0 ? payloads.size() : 1000;
+    run_rng = env.rng;
+    env.rng = new(run_rng.next());
+    for (int e = 0; e < sample_events; e++) begin
+      bit [1023:0] vector;
+      nbm_features(payloads.size() != 0 ? payloads[e] : env.random_payload(), vector);
+      features.push_back(vector);
+    end
+    env.rng = run_rng;
+    foreach (menu_models[m]) sample_raw(menu_models[m], features, raw);
+
+    target = 20 + int'(env.rng.below(41));
+    for (int a = 0; a < 32; a++) if (!mask[a]) candidates.push_back(a);
+    veto = 0;
+    lowest = -1;
+    lowest_rate = 101;
+    while (candidates.size() != 0) begin
+      int pick;
+      int a;
+      int trial;
+      pick = int'(env.rng.below(candidates.size()));
+      a = candidates[pick];
+      candidates.delete(pick);
+      trial = veto_share(raw, sample_events, veto | (32'h1 << a));
+      if (trial <= target) veto |= 32'h1 << a;
+      if (veto_share(raw, sample_events, 32'h1 << a) < lowest_rate) begin
+        lowest = a;
+        lowest_rate = veto_share(raw, sample_events, 32'h1 << a);
+      end
+    end
+    if (veto == 0 && lowest >= 0) veto = 32'h1 << lowest;
+    share = veto_share(raw, sample_events, veto);
+    $display("VETO %08h over MASK %08h vetoes %0d %% of %0d sample events (target %0d %%)", veto,
+             mask, share, sample_events, target);
+    return veto;
+  endfunction
+
+  // percentage of sample events with a raw bit in the veto, the largest over the models
+  function int veto_share(bit [31:0] raw[$], int events, bit [31:0] veto);
+    int largest;
+    largest = 0;
+    for (int m = 0; m < raw.size() / events; m++) begin
+      int hits;
+      hits = 0;
+      for (int e = 0; e < events; e++) if ((raw[m*events+e] & veto) != 0) hits++;
+      if (100 * hits / events > largest) largest = 100 * hits / events;
+    end
+    return largest;
+  endfunction
+
   function void print_summary();
     $display(
         "events read %0d, errored %0d, causes framing %0d missing %0d late %0d misaligned %0d resync %0d model %0d",
         env.total_events, env.total_errored, env.cause_count[0], env.cause_count[1],
         env.cause_count[2], env.cause_count[3], env.cause_count[4], env.cause_count[5]);
+    $display("unerrored live decisions compared %0d, accept 1 on %0d", env.board.live_compared,
+             env.board.live_accepts);
+  endfunction
+
+  // a run whose accept sits at one value almost always cannot tell a stuck accept
+  function void check_accepts();
+    int compared;
+    int accepts;
+    compared = env.board.live_compared;
+    accepts  = env.board.live_accepts;
+    env.check(compared != 0 && 100 * accepts >= AcceptShareMin * compared, $sformatf(
+              "accept 1 on %0d of %0d unerrored live decisions, below %0d %%",
+              accepts,
+              compared,
+              AcceptShareMin
+              ));
+    env.check(100 * (compared - accepts) >= AcceptShareMin * compared, $sformatf(
+              "accept 0 on %0d of %0d unerrored live decisions, below %0d %%",
+              compared - accepts,
+              compared,
+              AcceptShareMin
+              ));
   endfunction
 
   // a single bin at L is required
@@ -300,8 +434,9 @@ class nb_tests;
     reset_block(0);
     timing(4080, 0, 80, 0, LinkEnAll);
     env.load_sine();
+    menu_models = '{case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex")};
     decision_setup(1);
-    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"));
+    env.load_model(menu_models[0]);
     env.lead = '{0, 1, 0, 2};
     env.send_links = 4'hF;
     env.first_slot = 80;
@@ -313,6 +448,7 @@ class nb_tests;
     env.check(env.sent_events == orbits * 4000, $sformatf("%0d events sent", env.sent_events));
     env.check(env.errored_read == 0, "errored events in a clean run");
     check_latency();
+    check_accepts();
     counters_check();
     env.check_status();
     env.read_check(RegIntCause, 32'h1, 32'h3, "INT_CAUSE commit causes");
@@ -513,8 +649,9 @@ class nb_tests;
     orbit_slots = 2401;
     timing(2401, 0, 90, 5, LinkEnAll);
     env.load_sine();
+    foreach (names[n]) menu_models.push_back(case_model(names[n]));
     decision_setup(1);
-    env.load_model(case_model(names[names.size()-1]));
+    env.load_model(menu_models[names.size()-1]);
     env.lead = '{0, 0, 1, 0};
     env.send_links = 4'hF;
     env.first_slot = 90;
@@ -577,6 +714,7 @@ class nb_tests;
     env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
     print_summary();
     check_latency();
+    check_accepts();
   endtask
 
   // use case 3: link faults and a resync in mid-event
@@ -585,8 +723,9 @@ class nb_tests;
     reset_block(0);
     timing(1001, 0, 90, 0, 4'hF);
     env.load_sine();
+    menu_models = '{case_model("ens_rand_3.hex")};
     decision_setup(1);
-    env.load_model(case_model("ens_rand_3.hex"));
+    env.load_model(menu_models[0]);
     env.lead = '{0, 1, 0, 2};
     env.send_links = 4'hF;
     env.first_slot = 90;
@@ -640,6 +779,7 @@ class nb_tests;
               "%0d errored events after slot %0d", env.errored_late, env.clean_from_slot));
     counters_check();
     check_latency();
+    check_accepts();
   endtask
 
   // use case 5: the fitted ensemble against its double-precision scores
@@ -658,6 +798,7 @@ class nb_tests;
     int                  compared;
     int                  railed;
     int                  flipped;
+    bit         [  31:0] veto;
     int                  fd;
     string               path;
     path = {cases, "/evt_fit.txt"};
@@ -712,7 +853,7 @@ class nb_tests;
     $display("trees per class %0d %0d %0d %0d, bias %0d %0d %0d %0d", trees_in[0], trees_in[1],
              trees_in[2], trees_in[3], bias[0], bias[1], bias[2], bias[3]);
 
-    // the settings of the fit, prescales 1 and no mask or veto
+    // the settings of the fit, prescales 1, no mask and a veto of rare algorithms on these events
     reset_block(0);
     timing(4080, 0, 80, 0, 4'hF);
     env.load_sine();
@@ -721,7 +862,9 @@ class nb_tests;
     env.write(RegDefaultWord, env.rng.word());
     env.write(RegDefaultAccept, 1);
     env.write(RegMask, 0);
-    env.write(RegVeto, 0);
+    menu_models = '{model};
+    veto = rare_veto(0, payloads);
+    env.write(RegVeto, veto);
     for (int a = 0; a < 32; a++) env.post(RegPrescale + 12'(4 * a), 1);
     env.wait_apb_idle();
     env.write(RegIntEnable, 32'h1F);
@@ -763,8 +906,9 @@ class nb_tests;
     $display("events whose decision differs from the floating-point decision:");
     foreach (payloads[e]) begin
       observed_t        seen;
-      int               score      [4];
+      int               score        [4];
       bit        [31:0] float_word;
+      bit               float_accept;
       string            detail;
       if (!env.board.kept.exists(80 + e)) begin
         env.fail($sformatf("event %0d has no decision to compare", e));
@@ -817,7 +961,8 @@ class nb_tests;
         pass_b = !cuts[a][40] || reference[e][cuts[a][39:38]] >= real'(int'(score_t'(cuts[a][37:20])));
         float_word[a] = pass_a && pass_b;
       end
-      if (float_word == seen.word && (float_word != 0) == seen.accept) continue;
+      float_accept = (float_word & ~veto) != 0 && (float_word & veto) == 0;
+      if (float_word == seen.word && float_accept == seen.accept) continue;
       flipped++;
       detail = "";
       for (int a = 0; a < 32; a++) begin
@@ -847,8 +992,7 @@ class nb_tests;
         end
       end
       $display("  event %0d crossing %0d word %08h float %08h accept %0d float %0d:%s", e,
-               env.crossing_at(80 + e), seen.word, float_word, seen.accept, float_word != 0,
-               detail);
+               env.crossing_at(80 + e), seen.word, float_word, seen.accept, float_accept, detail);
     end
     $display("%0d events differ from the floating-point decision", flipped);
     $display("%0d class scores compared, %0d on a rail", compared, railed);
@@ -861,6 +1005,7 @@ class nb_tests;
           worst[c]
       );
     env.check(compared == 4 * payloads.size(), $sformatf("%0d scores compared", compared));
+    check_accepts();
   endtask
 
   // the model cause before the first commit, and none for events read during a later copy
@@ -1091,10 +1236,14 @@ class nb_tests;
 
     timing(orbit_slots, 0, 80, 7, LinkEnAll);
     env.load_sine();
+    menu_models = '{
+        case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"),
+        case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_2.hex")
+    };
     decision_setup(1);
     env.write(RegIntEnable, 32'hFF);
     env.write(RegMonWindow, 1);
-    env.load_model(case_model(TbBuild == BuildTower ? "ens_twr_1.hex" : "ens_rand_1.hex"));
+    env.load_model(menu_models[0]);
     env.lead = leads;
     env.send_links = 4'hF;
     env.first_slot = 80;
@@ -1114,7 +1263,7 @@ class nb_tests;
       mon_checker();
     join_none
     while (env.commit.dones != 1) env.wait_cycles(1);
-    load_model_paced(case_model(TbBuild == BuildTower ? "ens_twr_2.hex" : "ens_rand_2.hex"));
+    load_model_paced(menu_models[1]);
 
     // capture across a ring wrap, stopped by SPY_CTRL.STOP
     command_at(RegSpyCtrl, SpyArm, arm_orbit * orbit_slots + 100, 2);
@@ -1217,6 +1366,7 @@ class nb_tests;
     env.check(mon_checked >= int'(env.mon_snaps.size()) - 1 && mon_checked > 10, $sformatf(
               "%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
     check_latency();
+    check_accepts();
     counters_check();
   endtask
 
@@ -1229,10 +1379,11 @@ class nb_tests;
     env.read_check(RegMonWindow, 0, 32'hFFFF, "MON_WINDOW after reset");
     timing(orbit_slots, 100, 80, 0, LinkEnAll);
     env.load_sine();
+    menu_models = '{case_model("ens_rand_3.hex")};
     decision_setup(1);
     env.write(RegIntEnable, 32'hFF);
     env.write(RegMonWindow, 1);
-    env.load_model(case_model("ens_rand_3.hex"));
+    env.load_model(menu_models[0]);
     env.lead = '{1, 0, 0, 2};
     env.send_links = 4'hF;
     env.first_slot = 4;
@@ -1288,6 +1439,7 @@ class nb_tests;
               "%0d of %0d snapshots compared", mon_checked, env.mon_snaps.size()));
     env.check(env.errored_read != 0, "no errored event");
     check_latency();
+    check_accepts();
     counters_check();
   endtask
 

@@ -128,8 +128,9 @@ class nb_link_tests extends nb_tests;
     reset_block(0);
     timing(1001, 0, 90, 0, 4'hF);
     env.load_sine();
+    menu_models = '{case_model("ens_rand_4.hex")};
     decision_setup(1);
-    env.load_model(case_model("ens_rand_4.hex"));
+    env.load_model(menu_models[0]);
     env.lead = '{2, 0, 1, 0};
     env.send_links = 4'hF;
     env.first_slot = 90;
@@ -176,6 +177,7 @@ class nb_link_tests extends nb_tests;
     check_errored_slots("uc3_random");
     counters_check();
     check_latency();
+    check_accepts();
   endtask
 
   // use case 3 in the tower build: each fault kind, a resync by the pin and one by CTRL.RESYNC
@@ -240,6 +242,7 @@ class nb_link_tests extends nb_tests;
     check_errored_slots("uc3_tower");
     counters_check();
     check_latency();
+    check_accepts();
   endtask
 
   // SPY_START holds bits 8:0 and reads 0 above them, and a readout starts where it points

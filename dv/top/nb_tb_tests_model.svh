@@ -305,8 +305,9 @@ class nb_tests_model;
     tests.reset_block(0);
     tests.timing(orbit_slots, 0, 90, 5, LinkEnAll);
     env.load_sine();
+    tests.menu_models = '{tests.case_model("ens_rand_6.hex"), tests.case_model("ens_rand_4.hex")};
     tests.decision_setup(1);
-    env.load_model(tests.case_model("ens_rand_6.hex"));
+    env.load_model(tests.menu_models[0]);
     env.lead = '{0, 0, 1, 0};
     env.send_links = 4'hF;
     env.first_slot = 90;
@@ -397,6 +398,7 @@ class nb_tests_model;
               "%0d events read, %0d sent", env.total_events, env.sent_events));
     env.read_check(RegIntCause, 32'h3, 32'h3, "INT_CAUSE after the retry");
     tests.check_latency();
+    tests.check_accepts();
     tests.counters_check();
   endtask
 

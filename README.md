@@ -243,6 +243,11 @@ by a test or by reasoning, with its reason.
 - A spy readout cannot be cancelled: a consumer that never asserts
   `spy_tready_i` keeps `ARM`, `READ` and `PLAY` refused until reset. The
   specification says a readout runs to its last beat.
+- The top-level tests outside the use cases that call the common
+  decision setup keep a veto of three random words ANDed, which fires on
+  nearly every event, so their accept is 1 on few decisions (`top:mon_stop`
+  72 of 1,391). A fault that only clears the accept is left to the
+  use-case tests, which draw their veto from rarely firing algorithms.
 - The top-level testbench does not model a spy readout of entries
   captured under a model with words never written since reset, nor the
   monitor's raw and pass counts of their window, which the specification
