@@ -176,20 +176,23 @@ by a test or by reasoning, with its reason.
   for the top-level registers. The attempt has not run to its end. Only
   the `nb_feat_pair` block was laid out again with its new pins, and the
   block figures in the table are those of the free pin placement.
-- `nb_tree` at 32 trees has not passed in three attempts. The first
-  stopped in clock tree synthesis with -237.7 ps of hold left on the
-  engine inputs, because detailed placement moved a long-wire buffer of
-  the engines' clock net by up to 150 um. The second placed the engines
-  in two rows with cell rows below each, passed clock tree synthesis and
-  was stopped in global routing with overflow left, nearly all of it the
-  feature vector crossing the engines on M6 at the west end of the array.
-  The third, the present configuration, hardens the engine with its pins
-  placed by group and faces the feature edges of two rows of engines
-  across one channel. Its engine passed placement, clock tree synthesis
-  and global routing, but detailed routing still had 3,137 violations
-  after two optimization iterations (from 22,221) and was stopped in the
-  third, so `nb_tree` itself was not reached. The likely cause is the
-  density of the 1,026 feature pins on one edge of the engine. The tree
+- `nb_tree` at 32 trees has not passed in four attempts, and its miss
+  stands for this release. The first stopped in clock tree synthesis with
+  -237.7 ps of hold left on the engine inputs, because detailed placement
+  moved a long-wire buffer of the engines' clock net by up to 150 um. The
+  second placed the engines in two rows with cell rows below each, passed
+  clock tree synthesis and was stopped in global routing with overflow
+  left, nearly all of it the feature vector crossing the engines on M6 at
+  the west end of the array. The third and fourth harden the engine with
+  its pins placed by group and face the feature edges of two rows of
+  engines across one channel. In both the engine passed placement, clock
+  tree synthesis and global routing, but its detailed routing kept
+  thousands of violations and `nb_tree` itself was not reached: 3,137
+  after two optimization iterations in the third (from 22,221), the best
+  figure, and 3,576 after one in the fourth (from 20,727), whose engine
+  core is twice as wide as high at 36 % utilization so that its feature
+  edge holds one pin every four tracks. The wider edge did not remove the
+  violations, so their cause is not the pin pitch alone. The tree
   engine's passing layout in the table was made with its pins placed
   freely, before this configuration.
 - `nb_spy` missed in its third attempt, which ran to its end on the
