@@ -120,6 +120,8 @@ proc read_step_logs {directory stage} {
     if {$hours eq ""} {
       set hours 0
     }
+    # a field such as 08 is read as decimal, not octal
+    scan "$hours $minutes $step_seconds" "%d %d %f" hours minutes step_seconds
     set seconds [expr {$seconds + 3600 * $hours + 60 * $minutes + $step_seconds}]
     set peak [expr {max($peak, $memory)}]
   }
