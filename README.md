@@ -6,6 +6,9 @@ hadron-collider global-trigger ASIC. It evaluates 128 trees of depth 5 on
 450 MHz, and it issues a 32-bit trigger word a constant number of cycles
 after the last input beat. The RTL is SystemVerilog for ASAP7.
 
+This is version 1.0 of the block (`ID` version 1). The measured results
+and known issues below are those of this version.
+
 ```
  links ──► nb_lnk ──► nb_sort ─► nb_feat ──► nb_tree ──► nb_acc ──► nb_dec ──► decision
  (AXI4-S)   ▲  │      (object build)          (+nb_fsel)              │  │
@@ -90,7 +93,7 @@ because it does not fit one flat run on a 24 GB machine, and `nb_feat`
 from its sub-blocks in the same way. Every other unit is laid out flat
 and whole. The layout table under Measured results says which units
 have been laid out. The tree engine and the four blocks of `nb_feat` have
-passed, and neither `nb_tree` nor `nb_feat` has yet. `make gate` runs the
+passed, and neither `nb_tree` nor `nb_feat` has. `make gate` runs the
 8-tree netlist of the object build in Icarus, and three tests of the
 top-level testbench on the 4-tree netlist of the tower build in Verilator
 (see Implementation results, Gate-level runs).
@@ -107,13 +110,13 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
 | WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +630.5 ps, `nb_top_twr` +772.6 ps, engine as a macro | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +484.5 ps | `make -C syn synth-unit` |
-| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_lnk`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_dec`, `nb_mdl`, the tree engine (with its pins placed freely) and the four blocks of `nb_feat` passed. `nb_spy` missed by one maximum-slew violation in its third attempt, `nb_tree` in three attempts and `nb_feat` in its first, whose second has not run to its end (layout table below) | `make pnr` |
+| Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_lnk`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_dec`, `nb_mdl`, the tree engine (with its pins placed freely) and the four blocks of `nb_feat` passed. `nb_spy` missed by one maximum-slew violation in its third attempt, `nb_feat` by 31 maximum-slew violations in its second, and `nb_tree` in four attempts (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` (in `make -C syn gate`) |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` (in `make -C syn gate`) |
 | Code coverage | 90 % of lines and of branches, every cover point | lines 92.9 % (1,091 of 1,175), branches 96.6 % (1,456 of 1,508), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 61 rows: 56 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding, fold sequence | 27 of 27 proved, 3 of 3 reach tasks reached, concurrent forms pass in 55 of 55 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 2,493 s with `JOBS=4` on 8 cores beside layouts, 336 tests; the last run alone, with `JOBS=6` on an earlier copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 3,251 s with `JOBS=3` on 8 cores beside layouts, 336 tests; the last run alone, with `JOBS=6` on an earlier copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
 
 The layouts gave the figures below (Implementation results, Layout, says
 how each was taken). The RTL column gives the commit that each run was
@@ -130,12 +133,12 @@ did not reach.
 | `nb_csr` | `7b8a493` | 9,564 | none | 1,126 | 47.4 % | +725.6 / +66.1 | +1069.9 / +41.6 | 0 | 0 / 0 | 38 min 39 s | 3.78 | `make -C syn pnr-unit UNIT=nb_csr` |
 | `nb_acc` | `4d75d38` | 10,392 | none | 1,347 | 41.3 % | +627.3 / +55.9 | +1250.5 / +40.2 | 0 | 0 / 0 | 17 min 21 s | 4.21 | `make -C syn pnr-unit UNIT=nb_acc` |
 | `nb_tree_engine` (block) | `85b5af7` | 48,492 | none | 7,576 | 42.7 % | +621.0 / +12.5 | +1429.9 / +24.8 | 0 | 0 / 0 | 1 h 10 min 8 s | 17.94 | `make -C syn pnr-unit UNIT=nb_tree` |
-| `nb_sort` (block) | `0a6d5f3` | 13,147 | none | 2,065 | 42.4 % | +1026.2 / +18.0 | +1430.9 / +18.8 | 0 | 0 / 0 | 56 min 27 s | 6.24 | `make -C syn harden UNIT=nb_sort VARIANT=block` |
-| `nb_feat_pair` (block) | `4d75d38` | 14,439 | none | 1,789 | 40.1 % | +809.4 / +35.3 | +1447.6 / +30.4 | 0 | 0 / 0 | 20 min 0 s | 5.24 | `make -C syn harden UNIT=nb_feat_pair VARIANT=block` |
-| `nb_feat_mht` (block) | `4d75d38` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 14 min 50 s | 5.54 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
-| `nb_feat_sine` (block) | `4d75d38` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 28 min 31 s | 7.01 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
+| `nb_sort` (block) | `58ba5d6` | 13,079 | none | 2,062 | 42.4 % | +1035.3 / +11.9 | +1434.6 / +16.5 | 0 | 0 / 0 | 1 h 9 min 6 s | 7.44 | `make -C syn harden UNIT=nb_sort VARIANT=block` |
+| `nb_feat_pair` (block) | `58ba5d6` | 14,428 | none | 1,786 | 40.0 % | +823.8 / +48.0 | +1458.0 / +29.5 | 0 | 0 / 0 | 36 min 41 s | 4.54 | `make -C syn harden UNIT=nb_feat_pair VARIANT=block` |
+| `nb_feat_mht` (block) | `58ba5d6` | 16,102 | none | 2,002 | 40.8 % | +346.0 / +53.6 | +1120.3 / +32.9 | 0 | 0 / 0 | 42 min 29 s | 5.60 | `make -C syn harden UNIT=nb_feat_mht VARIANT=block` |
+| `nb_feat_sine` (block) | `58ba5d6` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 1 h 45 min 5 s | 6.54 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
 | `nb_tree`, 32 trees, missed | `a897895` | not reached | 8 `nb_tree_engine` | not reached | not recorded | not recorded | not reached | not reached | not reached | stopped after 72 min | not recorded | `make -C syn pnr-unit UNIT=nb_tree` |
-| `nb_feat`, missed (first attempt) | `0a6d5f3` | not reached | `nb_sort`, `nb_feat_pair`, `nb_feat_mht`, 4 `nb_feat_sine` | not reached | 40 % (placement) | not reached / -277.1 after clock tree synthesis | not reached | not reached | not reached | stopped after 6 min 24 s | 0.98 | `make -C syn pnr-unit UNIT=nb_feat` |
+| `nb_feat`, missed (best run) | `58ba5d6` | 7,584 | `nb_sort`, `nb_feat_pair`, `nb_feat_mht`, 4 `nb_feat_sine` | 1,186 | 40.5 % | +75.7 / +34.5 | +717.5 / +10.1 | 0 | 31 / 0 | 45 min 22 s | 18.97 | `make -C syn pnr-unit UNIT=nb_feat` |
 | `nb_dec` | `5f33570` | 36,624 | 2 `fakeregfile_64x64` | 4,716 | 41.7 % | +408.0 / +42.9 | +1077.7 / +16.2 | 0 | 0 / 0 | 1 h 5 min 36 s | 12.38 | `make -C syn pnr-unit UNIT=nb_dec` |
 | `nb_mdl` | `7b8a493` | 20,976 | 16 `fakeram7_256x32` | 2,921 | 40.6 % | +709.9 / +64.5 | +1221.4 / +14.9 | 0 | 0 / 0 | 51 min 36 s | 11.04 | `make -C syn pnr-unit UNIT=nb_mdl` |
 | `nb_spy`, missed (best run) | `87ac7e2` | 22,710 | 8 `fakeram7_256x256`, 6 `fakeram7_256x32` | 2,641 | 31.0 % | +677.5 / +41.7 | +1135.2 / +19.1 | 0 | 1 / 0 | 1 h 14 min 41 s | 22.22 | `make -C syn pnr-unit UNIT=nb_spy` |
@@ -150,32 +153,31 @@ bench copy apart.
 Each line is a missed target, a feature not yet done or a weakness found
 by a test or by reasoning, with its reason.
 
-- Layout (`make pnr`) is not complete. `nb_ttc`, `nb_lnk`, `nb_acc`,
-  `nb_csr`, `nb_mdl` and `nb_mon` passed on the present RTL, and so did
-  the four blocks of `nb_feat` with their pins placed freely. Three more
-  passed on RTL that has changed since only in names or in lines that are
-  not logic, so their figures stand without a new run: `nb_dec` (its
-  enable clear delay is now the package function `enable_clear_delay`,
-  with the same 19 and 12 cycles), the tree engine block (a wrapped line,
+- Layout (`make pnr`) of this version is complete except for the three
+  misses below. `nb_ttc`, `nb_lnk`, `nb_acc`, `nb_csr`, `nb_mdl` and
+  `nb_mon` passed on RTL whose logic is that of this version, and so did
+  the four blocks of `nb_feat`. Three more passed on RTL that has changed
+  since only in names or in lines that are not logic, so their figures
+  stand without a new run: `nb_dec` (its enable clear delay is now the
+  package function `enable_clear_delay`, with the same 19 and 12 cycles),
+  the tree engine block with its pins placed freely (a wrapped line,
   comments, assertions and a cover point) and `nb_sort` as a unit
-  (assertion names, lint waivers, comments and a cover point). The tree
-  engine and the `nb_sort` and `nb_feat_pair` blocks now place their pins
-  by group for the floorplans of `nb_tree` and `nb_feat`, and no layout of
-  them with those pins has passed.
-- `nb_feat` has not passed in its first attempt around its four routed
-  blocks. Clock tree synthesis left the top-level flops with latencies
-  from 292.6 to 933.4 ps at WC, one leaf buffer adding 518.6 ps, and hold
-  repair stopped at its buffer limit with -277.1 ps left on the delay
-  register of the ranked objects (from -348.3 ps). Those flops are the
-  shift registers of nb_feat's top level (ranked objects, tag and valid),
-  with no logic between stages, strewn through the channels between the
-  blocks because the blocks' pins were spread over all four edges. The
-  second attempt's floorplan is in the configuration: `nb_sort` and
-  `nb_feat_pair` as blocks place their outputs on one edge, and nb_feat
-  places them in its lower corners with those edges facing one open area
-  for the top-level registers. The attempt has not run to its end. Only
-  the `nb_feat_pair` block was laid out again with its new pins, and the
-  block figures in the table are those of the free pin placement.
+  (assertion names, lint waivers, comments and a cover point).
+- `nb_feat` missed in its second attempt, and its miss stands for this
+  release. Every net routed with no router violation and no negative
+  setup or hold slack at WC or BC (WC +75.7 / +34.5 ps, BC +717.5 /
+  +10.1 ps), but 31 maximum-slew violations remain, the worst 388.7 ps
+  against 320 ps. 21 of them are input buffers of the payload ports and 6
+  placement buffers, which drive long wires to the `nb_feat_sine` and
+  `nb_sort` blocks. The first attempt stopped in clock tree synthesis with
+  -277.1 ps of hold left on the top-level shift registers, which were
+  strewn through the channels between the blocks because the blocks' pins
+  were spread over all four edges. The second places the outputs of
+  `nb_sort` and `nb_feat_pair` on one edge each and faces those edges
+  across one open area for the top-level registers, and its clock tree
+  synthesis passed with 2,276 hold buffers. A further attempt would place
+  the payload ports next to the blocks that read them or buffer those
+  wires inside the slew limit.
 - `nb_tree` at 32 trees has not passed in four attempts, and its miss
   stands for this release. The first stopped in clock tree synthesis with
   -237.7 ps of hold left on the engine inputs, because detailed placement
