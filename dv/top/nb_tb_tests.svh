@@ -345,14 +345,16 @@ class nb_tests;
       int pick;
       int a;
       int trial;
+      int alone;
       pick = int'(env.rng.below(candidates.size()));
       a = candidates[pick];
       candidates.delete(pick);
       trial = veto_share(raw, sample_events, veto | (32'h1 << a));
       if (trial <= target) veto |= 32'h1 << a;
-      if (veto_share(raw, sample_events, 32'h1 << a) < lowest_rate) begin
+      alone = veto_share(raw, sample_events, 32'h1 << a);
+      if (alone < lowest_rate) begin
         lowest = a;
-        lowest_rate = veto_share(raw, sample_events, 32'h1 << a);
+        lowest_rate = alone;
       end
     end
     if (veto == 0 && lowest >= 0) veto = 32'h1 << lowest;
