@@ -138,15 +138,18 @@ module nb_dec
 
   // prescale due
   // The due test C >= P - 1 is made as C + 1 >= P so that the increment serves both
-  // the compare and the update.
+  // the compare and the update. A prescale write shows its new P and its clear in the
+  // same cycle, so the event in this stage then counts from 0 and falls after the write.
   count_t                      count_q   [NumAlgos];
+  count_t                      count_base[NumAlgos];
   logic      [PrescaleWidth:0] count_next[NumAlgos];
   algo_vec_t                   due_live;
   algo_vec_t                   due;
 
   always_comb begin
     for (int a = 0; a < NumAlgos; a++) begin
-      count_next[a] = {1'b0, count_q[a]} + 1'b1;
+      count_base[a] = prescale_clear_i[a] ? '0 : count_q[a];
+      count_next[a] = {1'b0, count_base[a]} + 1'b1;
       due_live[a]   = (prescale_i[a] != '0) && (count_next[a] >= {1'b0, prescale_i[a]});
     end
   end
@@ -169,7 +172,6 @@ module nb_dec
   assign enable_clear = enable_clear_q[ClearDelay-1];
 
   // counter update, live unerrored events only
-  // A prescale write clears at once, because its order with events in flight is free.
   logic live;
 
   assign live = cut_valid_q && !cut_errored_q && !cut_playback_q;
@@ -178,10 +180,12 @@ module nb_dec
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[a] <= '0;
-      end else if (enable_clear || prescale_clear_i[a]) begin
+      end else if (enable_clear) begin
         count_q[a] <= '0;
       end else if (live && raw_q[a]) begin
         count_q[a] <= due_live[a] ? '0 : count_next[a][PrescaleWidth-1:0];
+      end else if (prescale_clear_i[a]) begin
+        count_q[a] <= '0;
       end
     end
   end
