@@ -7,11 +7,7 @@ load_design 1_synth.odb 1_synth.sdc
 
 # same exceptions as the synthesis timing
 set ::sta_recovery_removal_checks_enabled 0
-set reset_sources [get_ports rst_ni]
-foreach flop [get_cells -quiet -hierarchical *u_rst_sync.sync_q*] {
-  lappend reset_sources $flop
-}
-set_false_path -from $reset_sources
+set_false_path -from [get_ports rst_ni]
 
 # FROM names input ports, or cells where no port matches
 set from [get_ports -quiet $::env(FROM)]

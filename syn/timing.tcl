@@ -11,15 +11,11 @@ set failures {}
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
 
-  # before placement the reset is one unbuffered net to every flop, so only
-  # data pins are timed and no path starts on the reset port or on the
-  # synchronizer that drives the net. The layout times all of them.
+  # before placement the reset nets are unbuffered, so only data pins are
+  # timed. The synchronizer output into the retiming flops is a data path and
+  # stays timed. The layout times the reset pins as well.
   set ::sta_recovery_removal_checks_enabled 0
-  set reset_sources [get_ports rst_ni]
-  foreach flop [get_cells -quiet -hierarchical *u_rst_sync.sync_q*] {
-    lappend reset_sources $flop
-  }
-  set_false_path -from $reset_sources
+  set_false_path -from [get_ports rst_ni]
 } elseif {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
