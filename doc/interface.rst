@@ -153,9 +153,9 @@ number that advances by one per slot and wraps from ``ORBIT_LEN - 1`` to 0,
 at which point the orbit counter increments.
 
 A resync is a rising edge on ``ttc_resync_i`` or a write of 1 to
-``CTRL.RESYNC``. Let ``t`` be the cycle in which ``ttc_resync_i`` is first
-seen high at a rising clock edge, or the cycle in which the APB write
-completes.
+``CTRL.RESYNC``. Let ``t`` be the cycle that ends with the first rising
+edge of ``clk_i`` at which ``ttc_resync_i`` is high, or the cycle in which
+the APB write completes.
 
 * Run start. The first resync after ``CTRL.ENABLE`` is set starts the
   run. Phase 0 of the slot with crossing 0 of orbit 0 falls exactly on
@@ -187,8 +187,8 @@ completes.
   starts in it, so a copy never starts in the cycle of the resync that
   would end its window.
 * ``RESYNC_DELAY`` is 17 to 255. The minimum lets every link with a lead
-  of up to 3 start its new numbering after the pulse (see the read and
-  event rule).
+  of up to 2, and a lead-3 link whose beat 3 is at the calibrated phase,
+  start its new numbering after the pulse (see the read and event rule).
 
 Setting ``CTRL.ENABLE`` takes effect from the cycle after the access
 cycle of the write, except in a write that also sets ``RESYNC`` (see
@@ -221,20 +221,23 @@ Framing
 ~~~~~~~
 
 The checker expects beat numbers 0, 1, 2, 3 in order, ``tlast`` on beat 3
-only, and the crossing ID of beat 0 on every beat. A record ends on its
-beat 3 (or ``tlast``), or when a beat 0 arrives before the record ended,
-in which case the partial record ends one cycle earlier. A record with any
-of these faults is flagged. The status register separates a skipped or
-absent beat (missing beat) from every other fault (framing). A record has
-a missing beat when one of the beat numbers 0 to 3 never arrived in it.
-A repeated or out-of-order beat number, ``tlast`` on another beat than 3
-and a crossing ID that differs from beat 0's are framing faults. One
-record can carry both flags. A beat that arrives while no record is open
-starts a record, whatever its number.
+only, and the crossing ID of the record's first beat on every beat. A
+record ends on its beat 3 (or ``tlast``), or when a beat 0 arrives before
+the record ended, in which case the partial record ends one cycle earlier.
+A record with any of these faults is flagged. The status register
+separates a skipped or absent beat (missing beat) from every other fault
+(framing). A record has a missing beat when one of the beat numbers 0 to 3
+never arrived in it. A repeated or out-of-order beat number, ``tlast`` on
+another beat than 3 and a crossing ID that differs from that of the
+record's first beat are framing faults. One record can carry both flags. A
+repeated beat replaces the data of the earlier one. A beat that arrives
+while no record is open starts a record, whatever its number, with that
+beat's crossing ID.
 
-The framing checkers run while ``CTRL.ENABLE`` is set. Records that end
-at or before the cycle ``t`` of the run-start resync are discarded
-without status, because the slot grid is not yet known. A link whose
+The framing checkers run while ``CTRL.ENABLE`` is set, and a record in
+progress when it is cleared is discarded without status. Records that end
+at or before the cycle ``t`` of the run-start resync are discarded in the
+same way, because the slot grid is not yet known. A link whose
 ``LINK_EN`` bit is clear assembles no records and sets no status, but
 its beat-3 phase is still reported.
 
@@ -293,8 +296,12 @@ falls, that is a record with a beat before ``t`` that had not ended before
 ``t``. Its event is errored. A record that ends at or before ``t`` is
 placed in the old numbering. The upstream must therefore start the new
 numbering after the pulse, which holds for a lead ``d`` when
-``RESYNC_DELAY`` is at least ``4d + 5``. Every accepted value (17 or
-more) meets this for the largest lead, 3.
+``RESYNC_DELAY`` is at least ``4d + 5 + p``, where ``p`` (0 to 3) is the
+number of cycles that the link's beat-3 phase adds to the latency. The
+minimum, 17, covers lead 3 at the calibrated phase only. A lead-3 link
+needs 18 with its beat 3 in slot phase 1, 19 in phase 0 and 20 in phase 3.
+Below that, its record for the restart slot begins before the pulse, and
+that event is errored.
 
 The payload of an event holds each enabled link's record as received.
 Beats that were not received read as zero, a flagged record keeps its
@@ -471,9 +478,12 @@ and ``C + 1`` otherwise. The prescaled result is ``pass[a] = raw[a] and
 due[a]``. So P = 0 never passes, P = 1 passes every raw accept and P = n
 passes the n-th, 2n-th and so on. Counters are cleared by reset, by every
 0-to-1 write of ``CTRL.ENABLE`` and, for one algorithm, by a write to its
-``PRESCALE`` register. Every decision yields the due vector, which the
-spy stores. A replayed event uses its stored due vector and advances no
-counter.
+``PRESCALE`` register. Whatever its order against the events in flight
+(see Registers), a ``PRESCALE`` write falls at one point among the
+events. Every event before it uses the old P and the old counter, and
+every event after it uses the new P with the counter counted from 0.
+Every decision yields the due vector, which the spy stores. A replayed
+event uses its stored due vector and advances no counter.
 
 Trigger word and accept
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,8 +661,9 @@ Registers
 ---------
 
 All registers are 32 bits wide at word-aligned byte addresses. Reserved
-bits read 0 and ignore writes. An access to an unmapped address is
-answered with ``pslverr`` and reads 0. Every access completes with
+bits read 0 and ignore writes. An address whose bits 1:0 are not 0 is
+unmapped. An access to an unmapped address is answered with ``pslverr``
+and reads 0. Every access completes with
 ``pready`` in its first access cycle, except ``MODEL_DATA`` reads, which
 insert one wait state. As APB4 requires, ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb`` must hold their values from the setup phase to
@@ -742,8 +753,9 @@ Address     Name                  Access  Fields
 0xA10       ``SPY_LEN``           RW      9:0 entries in a range, 1 to 512
 ==========  ====================  ======  =====================================
 
-Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (20) and
-``LINK_EN`` (0xF in the object build, 0x1 in the tower build). In the tower
+Reset values are 0 except ``ORBIT_LEN`` (3564), ``RESYNC_DELAY`` (20),
+``LINK_EN`` (0xF in the object build, 0x1 in the tower build) and
+``SPY_CTRL.STOP_ON_ERROR`` (1). In the tower
 build only link 0's ``LINK_STATUS`` and ``LINK_ERRORS`` exist, and the
 other link addresses are unmapped, and so are ``HT_THRESHOLD``,
 ``DR2_SHIFT`` and ``SINE``, because that build has no object features.
@@ -767,7 +779,9 @@ NUM_TREES`` to 255, and above 260) is refused with ``pslverr``.
 takes effect for events read at least 32 cycles after the APB transfer
 completes. An event read earlier may see the old value, the new one, or,
 for the sine table and threshold, both in parts, so software changes them
-while disabled or in a quiet window when that matters.
+while disabled or in a quiet window when that matters. An event that sees
+a write to ``MASK``, ``VETO``, ``DEFAULT_WORD``, ``DEFAULT_ACCEPT`` or
+``PRESCALE`` also sees every earlier write to them.
 
 Link status
 ~~~~~~~~~~~
@@ -782,7 +796,8 @@ Bits        Access  Meaning
 4           W1C     record flagged by a resync
 9:8         RO      slot phase of the last beat 3
 10          RO      locked
-13:12       RO      locked lead
+13:12       RO      locked lead, the last locked lead while unlocked,
+                    0 after reset
 ==========  ======  ==================================================
 
 A sticky bit is set in the cycle after a record with that flag ends,
@@ -799,8 +814,9 @@ The beat-3 phase is that of the last beat numbered 3 after the cycle
 ``t`` of the run-start resync. Until the first such beat of a run it keeps
 its previous value, which is 0 after reset.
 ``LINK_ERRORS`` counts each flagged or dropped record once, even when the
-read flags it again. It stops at 65535 and only a reset clears it, so
-clearing the status bits leaves it as it is.
+read flags it again. The record that a replacement overwrites adds no
+count of its own. The count stops at 65535 and only a reset clears it,
+so clearing the status bits leaves it as it is.
 
 Interrupts
 ~~~~~~~~~~
@@ -906,7 +922,9 @@ and ``MON_SNAPSHOT`` is set. The snapshot registers and ``MON_SEQ``
 change, and ``MON_SNAPSHOT`` is set, in cycle ``r + L - 1``, where ``r``
 is the read cycle of the next window's first slot, when the decision of
 the window's last event has been counted. ``MON_WINDOW = 0`` stops the
-monitor: the counters hold and no snapshot is taken. A new ``MON_WINDOW``
+monitor: the counters hold and no snapshot is taken. A window ends with a
+snapshot when its own length is not 0. The window that runs from reset has
+length 0, so the first run start takes none. A new ``MON_WINDOW``
 value takes effect when the next window starts after the access cycle of
 its write. A window that starts in the access cycle itself still takes the
 old value. While the monitor is stopped, every orbit start and every
@@ -937,9 +955,10 @@ with read cycle ``r``, the entry count (``SPY_STATUS`` bits 25:16) and
 setup phase is ``r + 2`` or later counts the event, and one whose setup
 phase is ``r + 1`` or earlier does not. Capture stops
 on ``SPY_CTRL.STOP``, or, when ``STOP_ON_ERROR`` is set, after the first
-errored event, which is the last entry captured. No event read after the
-stop is captured. ``ARM`` while capturing restarts the capture with an
-empty ring.
+errored event, which is the last entry captured. ``SPY_STATUS.capturing``
+then reads 0 in a read set up in ``r + 2`` or later, where ``r`` is the
+read cycle of that event. No event read after the stop is captured.
+``ARM`` while capturing restarts the capture with an empty ring.
 
 After the stop the spy waits for the decisions of the captured events,
 and ``SPY_STATUS.capturing`` and ``SPY_STATUS.stopped`` both read 0 in
@@ -995,11 +1014,14 @@ the cycle after the access cycle of the ``PLAY`` and clears in the cycle
 after the read that takes the last entry, while the decisions of the last
 entries are still in flight. ``SPY_DONE`` is set in the cycle in which
 ``playing`` clears. While playback runs, a pending commit does not
-start. A replayed decision equals the original when no commit has
-completed since the capture was armed. ``SPY_STATUS.committed`` tells
-software whether that holds: it is set by every completed commit and
-cleared by ``ARM``. The epoch alone cannot tell, because it wraps after
-256 commits.
+start. A replay is decided with ``MASK``, ``VETO``, ``DEFAULT_WORD``,
+``DEFAULT_ACCEPT``, ``HT_THRESHOLD``, ``DR2_SHIFT`` and the sine table as
+they stand at its own decision. A replayed decision equals the original
+when no commit has completed and none of these registers has been written
+since the capture was armed. ``SPY_STATUS.committed`` is set by every
+completed commit and cleared by ``ARM``, and it reports commits only. The
+epoch alone cannot tell whether a commit has completed, because it wraps
+after 256 commits.
 
 A resync restart does not end or pause a playback. Entries are replayed
 one per slot across the restart, each with the crossing of the slot that
@@ -1050,7 +1072,8 @@ Commands and refusals
 
 A ``SPY_CTRL`` write carries at most one of ``ARM``, ``STOP``, ``READ``
 and ``PLAY``. A write that sets more than one is refused with ``pslverr``.
-A write with none only sets ``STOP_ON_ERROR``. ``READ`` or ``PLAY`` when
+A write with none only sets ``STOP_ON_ERROR``, which applies from the
+event read in its access cycle. ``READ`` or ``PLAY`` when
 not stopped, or while a readout or playback runs, ``PLAY`` while the run
 is stopped (``CTRL.ENABLE`` or ``STATUS.running`` is 0), ``ARM`` while a
 readout or playback runs, and ``READ`` or
@@ -1093,7 +1116,8 @@ Pin resync as that write completes                          one run start, in th
 Pin resync as ``ENABLE`` alone is written                   ignored, the block is enabled from the
                                                             next cycle
 Timing register write while enabled                         refused with ``pslverr``
-Prescale write while events are in flight                   order free within 32 cycles
+Prescale write while events are in flight                   order free within 32 cycles, with the
+                                                            write at one point among the events
 ``INT_CAUSE`` clear in the set cycle of a cause             the cause stays set, and a clear one
                                                             cycle later removes it
 ``INT_CAUSE`` clear as an errored live event is read        ``EVENT_ERROR`` is set in the next cycle

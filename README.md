@@ -264,10 +264,7 @@ by a test or by reasoning, with its reason.
   an earlier capture follows.
 - The interface specification gives no cycle in which `EVENT_COUNT`,
   `ERROR_COUNT` and `LINK_ERRORS` count an event or a record, so the tests
-  compare them only where they stand still. It also gives no order for a
-  `SPY_CTRL` write with no command, which only sets `STOP_ON_ERROR`,
-  against an errored event read in its access cycle. The testbench applies
-  such a write before that read, and no test places one there.
+  compare them only where they stand still.
 - Assertions on unknown values (`NB_ASSERT_KNOWN`) cannot fail in
   Verilator, which has two states. Flops without a reset that are read
   before their first write are shown only by the scoreboards of the
