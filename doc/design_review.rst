@@ -104,7 +104,7 @@ aborted copy.
      - ``unit/mdl:last_start``, ``unit/mdl:close_on_last_row``, and the same at 4 trees in ``unit/mdl4``
    * - Capture at epoch 5, then 256 commits bring the epoch back to 5 with another model, so a replay differs from its original although the epochs are equal.
      - low
-     - A replay equals its original when no commit has completed since the capture was armed. ``SPY_STATUS.committed`` is set by every completed commit and cleared by ``ARM``.
+     - A replay equals its original when no commit has completed and no register that decides it has been written since the capture was armed. ``SPY_STATUS.committed`` is set by every completed commit and cleared by ``ARM``.
      - ``top:spy_commit``, ``unit/spy:committed``, ``unit/spy:committed_arm``
    * - A ``LINK_STATUS`` read set up in the cycle after a clear whose access cycle also set the flag again reads 0, and the next read reads 1, because the register view applied the clear in flight to every flag.
      - medium

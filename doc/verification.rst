@@ -278,7 +278,8 @@ holds a pending copy back until the cycle in which ``SPY_STATUS.playing``
 clears, and the copy can start in that cycle. A replayed
 event is evaluated by the model of the current epoch with its captured due
 vector, and it must equal its capture when no commit has completed since
-the capture was armed. The ``tready`` outputs are checked in every cycle
+the capture was armed. No test writes a register that decides a replay
+between a capture and its playback. The ``tready`` outputs are checked in every cycle
 of every top-level test. The testbench also keeps ``STATUS`` as the block
 should sample it in each cycle, so that a read can be checked against the
 value of its setup cycle.
@@ -304,8 +305,8 @@ every restart and after every ``MON_WINDOW`` orbit starts, and moves the
 counts of the reference model to a snapshot when a window ends, in cycle
 ``r + L - 1``. A run start after a disable ends the window that the run
 before left open, as a restart does, with a snapshot unless the monitor is
-stopped. After a reset no window is open, so the first run start takes no
-snapshot.
+stopped. The window that runs from reset has length 0, so the first run
+start takes no snapshot.
 
 The spy model of the top-level testbench keeps the captured entries with
 their decisions from the reference model, oldest first. It predicts the
@@ -332,15 +333,16 @@ Every ``SPY_STATUS`` read that completes is compared with the model's
 ``stopped``, ``reading`` and ``playing`` bits and entry count in its setup
 cycle, and every ``SPY_FIRST`` read with the oldest entry then. The
 ``capturing`` bit is compared too, except in the setup cycles of the
-command or errored read that changes it and of the next cycle, where the
-specification gives no cycle.
+command or errored read that changes it and of the next cycle, in which
+the specification does not give its value.
 
 The testbench starts a monitor window at the run start, at every restart
 and at each orbit start that ends a window, and each start ends the window
 that is open. A window that a ``CTRL.ENABLE`` clear leaves open therefore
 ends at the next run start, with its snapshot in ``r + L - 1`` of that
-run's first read ``r``, and with none when its length is 0. No window is
-open after reset, so the first run start takes no snapshot.
+run's first read ``r``, and with none when its length is 0. The window
+that runs from reset has length 0, so the first run start takes no
+snapshot.
 
 The testbench sets every ``INT_CAUSE`` bit in the set cycle that the
 interface specification gives for its cause (Interrupts), after the

@@ -259,12 +259,16 @@ by a test or by reasoning, with its reason.
   leaves undefined. A test that read them would fail on those fields.
 - The top-level testbench fails a replayed decision that differs from its
   capture when no commit has completed since the `ARM`, also when `MASK`,
-  `VETO`, `DEFAULT_WORD` or `DEFAULT_ACCEPT` changed in between, which the
-  specification allows. The tests change them only where no playback of
-  an earlier capture follows.
+  `VETO`, `DEFAULT_WORD`, `DEFAULT_ACCEPT`, `HT_THRESHOLD`, `DR2_SHIFT`
+  or the sine table changed in between, which the specification allows.
+  The tests change them only where no playback of an earlier capture
+  follows.
 - The interface specification gives no cycle in which `EVENT_COUNT`,
   `ERROR_COUNT` and `LINK_ERRORS` count an event or a record, so the tests
   compare them only where they stand still.
+- No test places a `SPY_CTRL` write that only sets `STOP_ON_ERROR` in the
+  access cycle of an errored event's read, where the specification has it
+  apply from that event.
 - Assertions on unknown values (`NB_ASSERT_KNOWN`) cannot fail in
   Verilator, which has two states. Flops without a reset that are read
   before their first write are shown only by the scoreboards of the
