@@ -88,12 +88,9 @@ nb_dec_replay_fv  ``nb_dec``, both builds      As ``nb_dec_fv``. The stored due 
                                                is given with every replayed event and
                                                only then. An unerrored event names a
                                                bank to which the watched algorithm's
-                                               cut row has been written. The prescale
-                                               of the watched algorithm, the mask,
-                                               veto and default registers hold from
-                                               the cycle of an event's scores to the
-                                               cycle after, and no counter clear
-                                               falls in either cycle.
+                                               cut row has been written. Prescales,
+                                               clears, mask, veto and default
+                                               registers are free in every cycle.
 nb_csr_fv         ``nb_csr``, both builds,     Reset in the first cycle only. APB4
                   ``NUM_TREES`` = 4            requester rules. Every other input free.
 nb_spy_ring_fv    ``nb_spy_regs`` and          Reset first and free after it. The
@@ -230,16 +227,36 @@ Replayed events
 The replay proof checks the decision of ``nb_dec`` for live and replayed
 events against the prescale rules of the interface specification. The
 harness keeps the counter of one watched algorithm, a free constant, and
-the cut definitions of that algorithm in both banks. The counter is
-cleared by reset, by a ``PRESCALE`` clear at once and by the enable clear
-after the distance from the read to the counter update of the build,
-which the package function ``enable_clear_delay`` gives for the unit and
-the harness alike (19 cycles in the object build and 12 in the tower
-build). The proof runs in the object build (task ``replay``) and in the
-tower build (task ``replay_twr``). A live,
-unerrored event with a raw pass moves it to 0 when due and up by one
-otherwise. Replayed and errored events leave it alone. For every event the early decision
-must show:
+the cut definitions of that algorithm in both banks. The proof runs in
+the object build (task ``replay``) and in the tower build (task
+``replay_twr``).
+
+An event meets the prescale, its counter and the mask, veto and default
+registers in the cycle after its scores, when it is in the cut stage. A
+live, unerrored event with a raw pass moves the counter to 0 when due and
+up by one otherwise. Replayed and errored events leave it alone. The
+counter is cleared by reset, by a ``PRESCALE`` write and by the enable
+clear.
+
+A ``PRESCALE`` write falls at one point among the events in flight, and
+the interface specification leaves that point free (Registers, Requests
+that meet). Every event before it takes the old prescale and count, and
+every event after it the new prescale and a count from 0. The write
+reaches ``nb_dec`` as the new prescale and its clear in the same cycle.
+The harness places it before the event in the cut stage in that cycle,
+so that event is decided with the new prescale and a count of 0.
+
+The enable clear reaches the counter after the distance from the read to
+the counter update of the build, which the package function
+``enable_clear_delay`` gives for the unit and the harness alike (19
+cycles in the object build and 12 in the tower build), so it meets the
+events read in the cycle after the ``CTRL.ENABLE`` write. The interface
+specification reads no event between the enable and the run start, so in
+the core no event meets it. The harness lets events meet it all the same
+and places it after the event in the cut stage in its cycle, as the unit
+does.
+
+For every event the early decision must show:
 
 * the raw result of the watched algorithm, from the cut definition of the
   event's bank,
@@ -255,11 +272,10 @@ must show:
 
 Because the watched algorithm is free, the raw and due bits of every
 algorithm are covered, and the checks of the word and the accept bit
-against ``raw_o`` and ``due_o`` then cover every bit. The specification
-leaves free the order of a register write and an event in flight, so the
-harness keeps the registers steady and the counters uncleared around each
-event. The spy's capture of the due vector and its delivery to ``nb_dec``
-at the core are not part of this proof.
+against ``raw_o`` and ``due_o`` then cover every bit. Clears and
+register writes may meet an event in any cycle. The spy's capture of the
+due vector and its delivery to ``nb_dec`` at the core are not part of
+this proof.
 
 Spy ring
 --------
@@ -665,11 +681,9 @@ The replay form keeps a counter for every algorithm and checks the due
 vector, pass vector, word and accept bit of every early decision of
 ``nb_dec``, live or replayed, errored or not. Its counters take the raw
 result from ``raw_o``, which the select form checks, and follow the
-unit's order of an event and a register write: an event takes the
-prescale of the cycle after its scores, and a clear in that cycle wins
-over its update. The enable clear reaches them at the distance from the
-read to the cut stage of the build, 19 cycles in the object build and 12
-in the tower build.
+rules of the replay proof. An event meets the registers in the cut stage,
+a ``PRESCALE`` write falls before the event in the cut stage in its
+clear cycle, and the enable clear falls after it.
 
 The counts form keeps the same two counters as the harness and checks
 every read of ``EVENT_COUNT`` and ``ERROR_COUNT`` in the benches below

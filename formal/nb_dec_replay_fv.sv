@@ -30,7 +30,8 @@ module nb_dec_replay_fv
   assign errored = score_tag_i.cause != '0;
 
   always_comb begin
-    assume_due_with_replay : assume (playback_due_valid_i == (score_valid_i && score_tag_i.playback));
+    assume_due_with_replay :
+    assume (playback_due_valid_i == (score_valid_i && score_tag_i.playback));
     if (score_valid_i) begin
       assume_tag_valid : assume (score_tag_i.valid);
       assume_bank_epoch : assume (score_tag_i.bank == score_tag_i.epoch[0]);
@@ -83,7 +84,7 @@ module nb_dec_replay_fv
       event_cut[37:20], event_cut[39:38], score_i
   ));
 
-  // enable clear, in step with the events read in its strobe cycle
+  // enable clear, after the events read in its strobe cycle
   localparam int unsigned ClearDelay = enable_clear_delay(Build);
 
   logic [ClearDelay-1:0] enable_clear_line;
@@ -100,45 +101,6 @@ module nb_dec_replay_fv
 
   assign enable_clear = enable_clear_line[ClearDelay-1];
 
-  // Registers hold from the cycle of an event's scores to the cycle after, and no counter is
-  // cleared in either, because the order of a register write and an event in flight is free.
-  logic cut_stage_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cut_stage_q <= 1'b0;
-    end else begin
-      cut_stage_q <= score_valid_i;
-    end
-  end
-
-  logic      [PrescaleWidth-1:0] prescale_prev_q;
-  algo_vec_t                     mask_prev_q;
-  algo_vec_t                     veto_prev_q;
-  algo_vec_t                     default_word_prev_q;
-  logic                          default_accept_prev_q;
-
-  always_ff @(posedge clk_i) begin
-    prescale_prev_q       <= prescale_i[watch_q];
-    mask_prev_q           <= mask_i;
-    veto_prev_q           <= veto_i;
-    default_word_prev_q   <= default_word_i;
-    default_accept_prev_q <= default_accept_i;
-  end
-
-  always_comb begin
-    if (rst_ni && (score_valid_i || cut_stage_q)) begin
-      assume_no_clear : assume (!enable_clear && !prescale_clear_i[watch_q]);
-    end
-    if (rst_ni && cut_stage_q) begin
-      assume_registers_held :
-      assume ((prescale_i[watch_q] == prescale_prev_q)
-          && (mask_i == mask_prev_q) && (veto_i == veto_prev_q)
-          && (default_word_i == default_word_prev_q)
-          && (default_accept_i == default_accept_prev_q));
-    end
-  end
-
   // the event from its scores to its early decision
   typedef struct packed {
     logic      valid;
@@ -147,10 +109,6 @@ module nb_dec_replay_fv
     logic      known;
     logic      raw;
     algo_vec_t stored_due;
-    algo_vec_t mask;
-    algo_vec_t veto;
-    algo_vec_t default_word;
-    logic      default_accept;
   } event_t;
 
   event_t arrive;
@@ -158,17 +116,13 @@ module nb_dec_replay_fv
   event_t early_event_q;
 
   always_comb begin
-    arrive                = '0;
-    arrive.valid          = score_valid_i;
-    arrive.errored        = errored;
-    arrive.playback       = score_tag_i.playback;
-    arrive.known          = cut_written_q[score_tag_i.bank];
-    arrive.raw            = raw_expected;
-    arrive.stored_due     = playback_due_i;
-    arrive.mask           = mask_i;
-    arrive.veto           = veto_i;
-    arrive.default_word   = default_word_i;
-    arrive.default_accept = default_accept_i;
+    arrive            = '0;
+    arrive.valid      = score_valid_i;
+    arrive.errored    = errored;
+    arrive.playback   = score_tag_i.playback;
+    arrive.known      = cut_written_q[score_tag_i.bank];
+    arrive.raw        = raw_expected;
+    arrive.stored_due = playback_due_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,24 +135,42 @@ module nb_dec_replay_fv
     end
   end
 
+  // registers as the event in the cut stage meets them
+  algo_vec_t mask_q;
+  algo_vec_t veto_q;
+  algo_vec_t default_word_q;
+  logic      default_accept_q;
+
+  always_ff @(posedge clk_i) begin
+    mask_q           <= mask_i;
+    veto_q           <= veto_i;
+    default_word_q   <= default_word_i;
+    default_accept_q <= default_accept_i;
+  end
+
   // prescale counter of the watched algorithm, advanced by live unerrored events only
+  // a PRESCALE write falls before the event in the cut stage of its clear cycle
   count_t                   count_q;
+  count_t                   count_seen;
   logic   [PrescaleWidth:0] pass_point;
   logic                     due_expected;
   logic                     due_expected_q;
 
+  assign count_seen = prescale_clear_i[watch_q] ? '0 : count_q;
   assign pass_point = {1'b0, prescale_i[watch_q]} - 1'b1;
-  assign due_expected = (prescale_i[watch_q] != '0) && ({1'b0, count_q} >= pass_point);
+  assign due_expected = (prescale_i[watch_q] != '0) && ({1'b0, count_seen} >= pass_point);
 
   assign live = cut_event_q.valid && !cut_event_q.errored && !cut_event_q.playback;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (enable_clear || prescale_clear_i[watch_q]) begin
+    end else if (enable_clear) begin
       count_q <= '0;
     end else if (live && cut_event_q.raw) begin
-      count_q <= due_expected ? '0 : count_q + 1'b1;
+      count_q <= due_expected ? '0 : count_seen + 1'b1;
+    end else begin
+      count_q <= count_seen;
     end
   end
 
@@ -215,9 +187,9 @@ module nb_dec_replay_fv
 
   assign checked         = early_event_q;
   assign due_watched     = checked.playback ? checked.stored_due[watch_q] : due_expected_q;
-  assign word_expected   = raw & due & ~checked.mask;
-  assign veto_expected   = |(raw & checked.veto & ~checked.mask);
-  assign accept_expected = |(word_expected & ~checked.veto) && !veto_expected;
+  assign word_expected   = raw & due & ~mask_q;
+  assign veto_expected   = |(raw & veto_q & ~mask_q);
+  assign accept_expected = |(word_expected & ~veto_q) && !veto_expected;
 
   always_comb begin
     if (rst_ni && checked.valid) begin
@@ -235,10 +207,10 @@ module nb_dec_replay_fv
       replay_pass : assert (pass == (raw & due));
       if (checked.errored) begin
         replay_default :
-        assert ((early.word == checked.default_word) && (early.accept == checked.default_accept));
+        assert ((early.word == default_word_q) && (early.accept == default_accept_q));
       end else begin
         replay_word_watched :
-        assert (early.word[watch_q] == (checked.raw && due_watched && !checked.mask[watch_q]));
+        assert (early.word[watch_q] == (checked.raw && due_watched && !mask_q[watch_q]));
         replay_word : assert (early.word == word_expected);
         replay_accept : assert (early.accept == accept_expected);
       end

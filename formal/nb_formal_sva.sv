@@ -635,10 +635,6 @@ module nb_dec_select_sva
 endmodule
 
 // due vector, prescale counters, word and accept of live and replayed events, bound into nb_dec
-// The counters follow the unit's order of a register write and an event, which the
-// specification leaves free: an event takes the prescale of the cycle after its scores, and a
-// clear in that cycle wins over its update. The enable clear comes from the read stage and
-// reaches the counters with the events read in its strobe cycle.
 module nb_dec_replay_sva
   import nb_pkg::*;
 #(
@@ -686,7 +682,7 @@ module nb_dec_replay_sva
     cut_stored_due_q <= playback_due_i;
   end
 
-  // enable clear, in step with the events read in its strobe cycle
+  // enable clear, after the events read in its strobe cycle
   logic [ClearDelay-1:0] enable_clear_line;
 
   nb_dec_clear_delay #(
@@ -700,38 +696,42 @@ module nb_dec_replay_sva
 
   // counters, advanced by live unerrored events on their raw result, which shows at raw_o a
   // cycle after the update, so the count of the current cycle is formed from the last one
-  count_t    count_q    [NumAlgos];
-  count_t    count      [NumAlgos];
+  // a PRESCALE write falls before the event in the cut stage of its clear cycle
+  count_t    count          [NumAlgos];
+  count_t    count_seen     [NumAlgos];
+  count_t    count_seen_q   [NumAlgos];
   algo_vec_t due_live;
   algo_vec_t due_live_q;
   logic      update_q;
-  algo_vec_t clear_q;
+  logic      enable_clear_q;
 
   always_comb begin
     for (int a = 0; a < NumAlgos; a++) begin
-      if (clear_q[a]) begin
+      if (enable_clear_q) begin
         count[a] = '0;
       end else if (update_q && raw_o[a]) begin
-        count[a] = due_live_q[a] ? '0 : count_q[a] + 1'b1;
+        count[a] = due_live_q[a] ? '0 : count_seen_q[a] + 1'b1;
       end else begin
-        count[a] = count_q[a];
+        count[a] = count_seen_q[a];
       end
-      due_live[a] = (prescale_i[a] != '0) && ({1'b0, count[a]} >= ({1'b0, prescale_i[a]} - 1'b1));
+      count_seen[a] = prescale_clear_i[a] ? '0 : count[a];
+      due_live[a] = (prescale_i[a] != '0)
+          && ({1'b0, count_seen[a]} >= ({1'b0, prescale_i[a]} - 1'b1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      update_q <= 1'b0;
-      clear_q  <= '0;
+      update_q       <= 1'b0;
+      enable_clear_q <= 1'b0;
       for (int a = 0; a < NumAlgos; a++) begin
-        count_q[a] <= '0;
+        count_seen_q[a] <= '0;
       end
     end else begin
-      update_q <= cut_valid_q && !cut_errored_q && !cut_playback_q;
-      clear_q  <= prescale_clear_i | {NumAlgos{enable_clear_line[ClearDelay-1]}};
+      update_q       <= cut_valid_q && !cut_errored_q && !cut_playback_q;
+      enable_clear_q <= enable_clear_line[ClearDelay-1];
       for (int a = 0; a < NumAlgos; a++) begin
-        count_q[a] <= count[a];
+        count_seen_q[a] <= count_seen[a];
       end
     end
   end
