@@ -239,8 +239,7 @@ counter is cleared by reset, by a ``PRESCALE`` write and by the enable
 clear.
 
 A ``PRESCALE`` write falls at one point among the events in flight, and
-the interface specification leaves that point free (Registers, Requests
-that meet). Every event before it takes the old prescale and count, and
+the interface specification leaves that point free (Prescale). Every event before it takes the old prescale and count, and
 every event after it the new prescale and a count from 0. The write
 reaches ``nb_dec`` as the new prescale and its clear in the same cycle.
 The harness places it before the event in the cut stage in that cycle,
