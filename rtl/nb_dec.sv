@@ -281,6 +281,20 @@ module nb_dec
   assign early_errored = early_o.valid && early_o.error;
   assign early_clean   = early_o.valid && !early_o.error;
 
+  // A prescale write goes before the event in its clear cycle, which takes the new P against a
+  // count of 0.
+  algo_vec_t clear_decided;
+  algo_vec_t clear_counted;
+  algo_vec_t prescale_one;
+
+  always_comb begin
+    for (int a = 0; a < NumAlgos; a++) begin
+      clear_decided[a] = prescale_clear_i[a] && cut_valid_q && !cut_playback_q;
+      clear_counted[a] = prescale_clear_i[a] && live && raw_q[a];
+      prescale_one[a]  = (prescale_i[a] == PrescaleWidth'(1));
+    end
+  end
+
   `NB_ASSERT_KNOWN(score_valid_known, score_valid_i)
   `NB_ASSERT(score_known, score_valid_i |-> !$isunknown({score_i, score_tag_i}))
   `NB_ASSERT(score_tag_valid, score_valid_i |-> score_tag_i.valid)
@@ -308,6 +322,14 @@ module nb_dec
   `NB_ASSERT(enable_clear_between_runs, enable_clear |-> !cut_valid_q)
   `NB_ASSERT(delay_zero_passes, (out_delay_i == '0) && $stable(out_delay_i)
                                 |-> dec_o.valid == early_o.valid)
+
+  for (genvar a = 0; a < NumAlgos; a++) begin : g_clear_checks
+    `NB_ASSERT(clear_due, clear_decided[a] |-> (due[a] == prescale_one[a]))
+    `NB_ASSERT(clear_pass, clear_counted[a] && prescale_one[a] |=> (count_q[a] == '0))
+    `NB_ASSERT(clear_step, clear_counted[a] && !prescale_one[a] |=> (count_q[a] == count_t'(1)))
+    `NB_ASSERT(clear_only, prescale_clear_i[a] && !clear_counted[a] |=> (count_q[a] == '0))
+  end
+
   `NB_COVER(prescale_passes, early_o.valid && !early_o.error && (early_o.word != '0))
   `NB_COVER(veto_fires, early_o.valid && !early_o.error && !early_o.accept && (early_o.word != '0))
 
