@@ -19,6 +19,8 @@ module tb_dec;
   localparam int AddrModelAddr = 'h060;
   localparam int AddrModelData = 'h064;
   localparam int AddrPrescale = 'h100;
+  localparam int AddrMonRaw = 'h900;
+  localparam int AddrMonPass = 'h980;
 
   // dut
   logic                                              clk;
@@ -44,27 +46,27 @@ module tb_dec;
   decision_t                                         dec;
 
   nb_dec u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .score_valid_i   (score_valid),
-      .score_i         (score),
-      .score_tag_i     (score_tag),
-      .model_wr_i      (model_wr),
-      .prescale_i      (prescale),
-      .prescale_clear_i(prescale_clear),
-      .counter_clear_i (counter_clear),
-      .mask_i          (mask),
-      .veto_i          (veto),
-      .default_word_i  (default_word),
-      .default_accept_i(default_accept),
-      .out_delay_i     (out_delay),
-      .playback_due_valid_i  (playback_due_valid),
-      .playback_due_i        (playback_due),
-      .early_o         (early),
-      .due_o           (due),
-      .raw_o           (raw),
-      .pass_o          (pass),
-      .dec_o           (dec)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .score_valid_i       (score_valid),
+      .score_i             (score),
+      .score_tag_i         (score_tag),
+      .model_wr_i          (model_wr),
+      .prescale_i          (prescale),
+      .prescale_clear_i    (prescale_clear),
+      .counter_clear_i     (counter_clear),
+      .mask_i              (mask),
+      .veto_i              (veto),
+      .default_word_i      (default_word),
+      .default_accept_i    (default_accept),
+      .out_delay_i         (out_delay),
+      .playback_due_valid_i(playback_due_valid),
+      .playback_due_i      (playback_due),
+      .early_o             (early),
+      .due_o               (due),
+      .raw_o               (raw),
+      .pass_o              (pass),
+      .dec_o               (dec)
   );
 
   initial clk = 1'b0;
@@ -74,8 +76,23 @@ module tb_dec;
     longint    due_cycle;
     decision_t record;
     algo_vec_t due;
+    bit        with_vectors;
+    algo_vec_t raw;
+    algo_vec_t pass;
     string     name;
   } expect_t;
+
+  typedef logic [NumAlgos-1:0][PrescaleWidth-1:0] counts_t;
+
+  // one cycle of a planned window, driven at its negative edge
+  typedef struct {
+    bit          event_valid;
+    score_vec_t  value;
+    tag_t        tag;
+    string       name;
+    int          write_algo;
+    int unsigned write_value;
+  } cycle_plan_t;
 
   longint   cycle;
   longint   max_cycles;
@@ -107,6 +124,7 @@ module tb_dec;
 
   // checker: every cycle, both outputs against their queues
   function automatic void check_port(string port, decision_t seen, algo_vec_t seen_due,
+                                     algo_vec_t seen_raw, algo_vec_t seen_pass,
                                      ref expect_t queue[$], input bit with_due);
     if (queue.size() > 0 && queue[0].due_cycle < cycle) begin
       fail($sformatf("%s: %s expected at cycle %0d missing", port, queue[0].name, queue[0].due_cycle
@@ -142,6 +160,13 @@ module tb_dec;
       if (with_due && (seen_due !== entry.due)) begin
         fail($sformatf("%s: %s due expected %h, seen %h", port, entry.name, entry.due, seen_due));
       end
+      if (with_due && entry.with_vectors && (seen_raw !== entry.raw)) begin
+        fail($sformatf("%s: %s raw expected %h, seen %h", port, entry.name, entry.raw, seen_raw));
+      end
+      if (with_due && entry.with_vectors && (seen_pass !== entry.pass)) begin
+        fail($sformatf("%s: %s pass expected %h, seen %h", port, entry.name, entry.pass, seen_pass
+             ));
+      end
       checks++;
     end else if (seen.valid !== 1'b0) begin
       fail($sformatf("%s: valid is %b", port, seen.valid));
@@ -161,17 +186,32 @@ module tb_dec;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      check_port("early_o", early, due, early_queue, 1'b1);
+      check_port("early_o", early, due, raw, pass, early_queue, 1'b1);
       if (stale_record(dec)) begin
         stale_seen++;
       end else begin
-        check_port("dec_o", dec, '0, dec_queue, 1'b0);
+        check_port("dec_o", dec, '0, '0, '0, dec_queue, 1'b0);
       end
     end
     if (cycle > max_cycles) begin
       $display("watchdog: %0d cycles", max_cycles);
       $display("TEST FAILED");
       $fatal(1, "tb_dec: watchdog");
+    end
+  end
+
+  // clears that meet an event in its cut stage, by kind of event
+  int clear_meets[3];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.cut_valid_q) begin
+      for (int a = 0; a < NumAlgos; a++) begin
+        if (prescale_clear[a]) begin
+          if (u_dut.cut_errored_q) clear_meets[1]++;
+          else if (u_dut.cut_playback_q) clear_meets[2]++;
+          else if (u_dut.raw_q[a]) clear_meets[0]++;
+        end
+      end
     end
   end
 
@@ -363,8 +403,10 @@ module tb_dec;
       return tag;
     endfunction
 
-    // one event into the dut, expected values from the model
-    task automatic send_event(score_vec_t value, tag_t tag, string name, int distance = -1);
+    // One event presented to the model, with its scores due at the unit in score_cycle. With
+    // vectors, the raw and pass vectors of an unerrored event are expected as well.
+    task automatic predict_event(score_vec_t value, tag_t tag, string name, longint score_cycle,
+                                 int distance, bit vectors, output algo_vec_t stored_due);
       expect_t        entry;
       bit      [31:0] word;
       bit             accept;
@@ -378,6 +420,7 @@ module tb_dec;
         live_due = $urandom();
       end
       mirror_bank(tag.bank);
+      if (vectors && !errored && !tag.playback) nbm_mon_window_end();
       nbm_decide(value, int'(errored), int'(tag.playback), live_due, word, accept, due_vector);
       if (compare_banks && (raw_of(1'b0, value) != raw_of(1'b1, value))) bank_differs++;
       entry.record = '{
@@ -391,13 +434,34 @@ module tb_dec;
           score: value
       };
       entry.due = due_vector;
+      entry.with_vectors = vectors && !errored;
+      entry.raw = '0;
+      entry.pass = '0;
+      if (entry.with_vectors) begin
+        if (tag.playback) begin
+          // the model counts no replayed event, so its raw results come from the cuts here
+          entry.raw  = raw_of(tag.bank, value);
+          entry.pass = entry.raw & due_vector;
+        end else begin
+          // a live event alone in a monitor window gives its raw and pass bits
+          nbm_mon_window_end();
+          for (int a = 0; a < NumAlgos; a++) begin
+            entry.raw[a]  = (nbm_mon_read(AddrMonRaw + 4 * a) != 0);
+            entry.pass[a] = (nbm_mon_read(AddrMonPass + 4 * a) != 0);
+          end
+          if (entry.raw != raw_of(tag.bank, value)) begin
+            fail($sformatf(
+                 "%s: model raw %h, cuts give %h", name, entry.raw, raw_of(tag.bank, value)));
+          end
+        end
+      end
       entry.name = name;
-      entry.due_cycle = cycle + Latency;
+      entry.due_cycle = score_cycle + Latency;
       early_queue.push_back(entry);
-      entry.due_cycle = cycle + Latency + ((distance < 0) ? int'(out_delay) : distance);
+      entry.due_cycle = score_cycle + Latency + ((distance < 0) ? int'(out_delay) : distance);
       dec_queue.push_back(entry);
       // records of the last two line lengths, by the cycle in which they were sent
-      entry.due_cycle = cycle;
+      entry.due_cycle = score_cycle;
       dec_sent.push_back(entry);
       while (dec_sent[0].due_cycle + 2 * OutDelayDepth < cycle) dec_sent.delete(0);
       for (int a = 0; a < NumAlgos; a++) begin
@@ -406,11 +470,22 @@ module tb_dec;
       if (!errored && (word != '0)) passes++;
       if (!errored && (word != '0) && !accept) vetoed++;
       events++;
+      stored_due = live_due;
+    endtask
+
+    task automatic drive_event(score_vec_t value, tag_t tag, algo_vec_t stored_due);
       score_valid = 1'b1;
       score = value;
       score_tag = tag;
       playback_due_valid = tag.playback;
-      playback_due = live_due;
+      playback_due = stored_due;
+    endtask
+
+    // one event into the dut, expected values from the model
+    task automatic send_event(score_vec_t value, tag_t tag, string name, int distance = -1);
+      algo_vec_t stored_due;
+      predict_event(value, tag, name, cycle, distance, 1'b0, stored_due);
+      drive_event(value, tag, stored_due);
       @(negedge clk);
       playback_due_valid = 1'b0;
     endtask
@@ -776,7 +851,7 @@ module tb_dec;
         foreach (dec_sent[i]) dec_stale.push_back(dec_sent[i]);
         dec_queue.delete();
         stale_until = cycle + OutDelayDepth + Latency + 2;
-        out_delay = OutDelayWidth'(distance);
+        out_delay   = OutDelayWidth'(distance);
         for (int n = $urandom_range(0, 30); n > 0; n--) begin
           send_event(random_scores(), random_tag(
                      $urandom_range(0, 7) == 0, $urandom_range(0, 7) == 0, bank_t'($urandom())),
@@ -845,6 +920,255 @@ module tb_dec;
       idle(OutDelayDepth + 4);
     endtask
 
+    function automatic counts_t model_counts();
+      counts_t counts;
+      for (int a = 0; a < NumAlgos; a++) counts[a] = PrescaleWidth'(nbm_prescale_counter(a));
+      return counts;
+    endfunction
+
+    function automatic void check_counts(counts_t expected, string where);
+      for (int a = 0; a < NumAlgos; a++) begin
+        if (u_dut.count_q[a] !== expected[a]) begin
+          fail($sformatf(
+               "%s: algorithm %0d counter %0d, model %0d", where, a, u_dut.count_q[a], expected[a]
+               ));
+        end
+      end
+      checks++;
+    endfunction
+
+    // The plan is driven from this cycle on, one entry per cycle. The model takes its writes and
+    // events in the order of the unit, in which a write goes before the event whose cut stage
+    // meets its clear, one cycle after that event's scores. The counters are checked in every
+    // cycle against the model's after the writes and events that the unit has taken by then.
+    task automatic run_window(cycle_plan_t plan[$]);
+      longint    start;
+      algo_vec_t stored_due[$];
+      counts_t   expected  [$];
+      algo_vec_t due_in;
+      start = cycle;
+      expected.push_back(model_counts());
+      for (int k = 0; k <= plan.size(); k++) begin
+        if (k < plan.size() && plan[k].write_algo >= 0) begin
+          nbm_reg_write(AddrPrescale + 4 * plan[k].write_algo, int'(plan[k].write_value));
+        end
+        if (k > 0) begin
+          due_in = '0;
+          if (plan[k-1].event_valid) begin
+            predict_event(plan[k-1].value, plan[k-1].tag, plan[k-1].name, start + k - 1, -1, 1'b1,
+                          due_in);
+          end
+          stored_due.push_back(due_in);
+        end
+        expected.push_back(model_counts());
+      end
+
+      foreach (expected[i]) begin
+        if (cycle != start + i) fail("window out of step");
+        check_counts(expected[i], $sformatf("window cycle %0d", i));
+        prescale_clear = '0;
+        score_valid = 1'b0;
+        score = 'x;
+        playback_due_valid = 1'b0;
+        if (i < plan.size()) begin
+          if (plan[i].write_algo >= 0) begin
+            prescale[plan[i].write_algo] = PrescaleWidth'(plan[i].write_value);
+            prescale_clear[plan[i].write_algo] = 1'b1;
+          end
+          if (plan[i].event_valid) drive_event(plan[i].value, plan[i].tag, stored_due[i]);
+        end
+        @(negedge clk);
+      end
+      prescale_clear = '0;
+      idle(1);
+    endtask
+
+    // every algorithm but each fourth passes every score
+    function automatic bit always_raw(int algo);
+      return (algo % 4) != 3;
+    endfunction
+
+    function automatic int unsigned prescale_value();
+      case ($urandom_range(
+          0, 9
+      ))
+        0: return 0;
+        1: return 1;
+        2: return 2;
+        3: return 3;
+        4: return PrescaleMax;
+        default: return $urandom_range(1, 8);
+      endcase
+    endfunction
+
+    // the old value again, a neighbour of it, or any value
+    function automatic int unsigned next_prescale(int unsigned old_value);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return old_value;
+        1: return (old_value == PrescaleMax) ? old_value - 1 : old_value + 1;
+        default: return prescale_value();
+      endcase
+    endfunction
+
+    // live, errored, replayed, or any of them
+    function automatic tag_t kind_tag(int kind);
+      case (kind)
+        0: return random_tag(1'b0, 1'b0, bank_t'($urandom()));
+        1: return random_tag(1'b1, 1'b0, bank_t'($urandom()));
+        2: return random_tag(1'b0, 1'b1, bank_t'($urandom()));
+        default:
+        return random_tag(
+            $urandom_range(0, 3) == 0, $urandom_range(0, 3) == 0, bank_t'($urandom())
+        );
+      endcase
+    endfunction
+
+    // Live events at the slot rate until the counter reaches the pass point, the point before it
+    // or another count. An algorithm that does not pass every score, or whose prescale is 0 or
+    // large, gets a few events.
+    task automatic approach(int algo, int unsigned value);
+      int target;
+      if (always_raw(algo) && value >= 1 && value <= 8) begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0, 1: target = value - 1;
+          2: target = (value >= 2) ? value - 2 : 0;
+          default: target = $urandom_range(0, value - 1);
+        endcase
+        for (int n = 0; n < 2 * value + 2 && nbm_prescale_counter(algo) != target; n++) begin
+          send_event(random_scores(), kind_tag(0), $sformatf("approach %0d event %0d", algo, n));
+          idle(SlotCycles - 1);
+        end
+        if (nbm_prescale_counter(algo) != target) begin
+          fail($sformatf("algorithm %0d counter never reached %0d", algo, target));
+        end
+      end else begin
+        repeat ($urandom_range(
+            0, 3
+        )) begin
+          send_event(random_scores(), kind_tag(0), $sformatf("approach %0d", algo));
+          idle(SlotCycles - 1);
+        end
+      end
+      quiesce();
+    endtask
+
+    function automatic void plan_event(ref cycle_plan_t plan[$], input int index, input int kind,
+                                       input string name);
+      plan[index].event_valid = 1'b1;
+      plan[index].value = random_scores();
+      plan[index].tag = kind_tag(kind);
+      plan[index].name = name;
+    endfunction
+
+    // A PRESCALE write at offset cycles from the scores of one event, with its neighbours by
+    // pattern: none, one each side, a run in every cycle, or one slot each side. One window in
+    // three gets a second write at least two cycles from the first, as APB allows.
+    task automatic write_around_event(int algo, int offset, int kind, int pattern);
+      int unsigned old_value;
+      int unsigned new_value;
+      cycle_plan_t plan      [$];
+      cycle_plan_t empty;
+      int          main;
+      int          count;
+      string       name;
+      main  = 6;
+      empty = '{event_valid: 1'b0, value: '0, tag: '0, name: "", write_algo: -1, write_value: 0};
+      repeat (main + 10) plan.push_back(empty);
+      old_value = prescale_value();
+      write_prescale(algo, old_value);
+      approach(algo, old_value);
+      new_value = next_prescale(old_value);
+      count = nbm_prescale_counter(algo);
+      name = $sformatf(
+          "write %0d of algorithm %0d from %0d to %0d at %0d, counter %0d",
+          events,
+          algo,
+          old_value,
+          new_value,
+          offset,
+          count
+      );
+
+      plan_event(plan, main, kind, {name, ", event"});
+      case (pattern)
+        0: ;
+        1: begin
+          plan_event(plan, main - 1, 3, {name, ", event before"});
+          plan_event(plan, main + 1, 3, {name, ", event after"});
+        end
+        2: begin
+          for (int i = main - 3; i <= main + 4; i++) begin
+            if (i != main) plan_event(plan, i, 3, $sformatf("%s, event at %0d", name, i - main));
+          end
+        end
+        default: begin
+          plan_event(plan, main - SlotCycles, 3, {name, ", slot before"});
+          plan_event(plan, main + SlotCycles, 3, {name, ", slot after"});
+        end
+      endcase
+
+      plan[main+offset].write_algo  = algo;
+      plan[main+offset].write_value = new_value;
+      if ($urandom_range(0, 2) == 0) begin
+        int second;
+        second = main + offset + ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(2, 4);
+        if (second >= 0 && second < plan.size()) begin
+          plan[second].write_algo  = $urandom_range(0, 1) ? algo : $urandom_range(0, NumAlgos - 1);
+          plan[second].write_value = $urandom_range(0, 1) ? new_value : prescale_value();
+        end
+      end
+      run_window(plan);
+      quiesce();
+      compare_counters();
+    endtask
+
+    // A PRESCALE write in every cycle from four cycles before an event's scores to four after
+    // its cut stage, for live, errored and replayed events
+    task automatic run_prescale_write_event();
+      int windows;
+      out_delay = OutDelayWidth'($urandom_range(0, OutDelayDepth - 1));
+      @(negedge clk);
+      setup(40);
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int a = 0; a < NumAlgos; a++) begin
+          if (always_raw(a)) begin
+            cuts[b][a].cut_a = score_t'(ScoreMin);
+            cuts[b][a].use_b = 1'b0;
+          end
+        end
+        load_cuts(bank_t'(b));
+      end
+      for (int a = 0; a < NumAlgos; a++) write_prescale(a, $urandom_range(1, 4));
+      windows = 0;
+      for (int round = 0; round < 8; round++) begin
+        // vetoes only on algorithms that do not pass every score, so that accept takes both values
+        if (round == 0) begin
+          write_masks('0, '0, '0, 1'b0);
+        end else begin
+          write_masks($urandom() & $urandom(), $urandom() & 32'h8888_8888, $urandom(),
+                      1'($urandom()));
+        end
+        for (int offset = -4; offset <= 5; offset++) begin
+          for (int kind = 0; kind < 3; kind++) begin
+            for (int pattern = 0; pattern < 4; pattern++) begin
+              write_around_event(windows % NumAlgos, offset, kind, pattern);
+              windows++;
+            end
+          end
+        end
+      end
+      $display(
+          "%0d windows, clears in the cut stage of %0d live raw, %0d errored and %0d replayed events",
+          windows, clear_meets[0], clear_meets[1], clear_meets[2]);
+      if (clear_meets[0] == 0 || clear_meets[1] == 0 || clear_meets[2] == 0) begin
+        fail("a kind of event never met a clear in its cut stage");
+      end
+    endtask
+
   endclass
 
   initial begin
@@ -876,6 +1200,7 @@ module tb_dec;
     out_delay = '0;
     stale_until = -1;
     stale_seen = 0;
+    clear_meets = '{default: 0};
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     seed = 32'hdec0_0001;
     foreach (test_name[i]) seed = seed * 31 + test_name[i];
@@ -903,6 +1228,7 @@ module tb_dec;
       "delay_change": tests.run_delay_change();
       "delay_in_flight": tests.run_delay_in_flight();
       "register_change": tests.run_register_change();
+      "prescale_write_event": tests.run_prescale_write_event();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     tests.idle(OutDelayDepth + 4);

@@ -16,3 +16,4 @@ UNIT_TESTS += unit/dec:delay_sweep
 UNIT_TESTS += unit/dec:delay_change
 UNIT_TESTS += unit/dec:register_change
 UNIT_TESTS += unit/dec:delay_in_flight
+UNIT_TESTS += unit/dec:prescale_write_event
