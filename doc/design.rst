@@ -248,10 +248,19 @@ is registered as the early decision, which the spy and the monitor take
 before the output delay.
 
 The prescale counters are read and updated in the cut stage, in the cycle
-after the scores arrive. A ``PRESCALE`` write clears the counter of its
-algorithm at once, because the specification leaves the order of that
-write and the events in flight free. The clear of every counter by a
-0-to-1 write of ``CTRL.ENABLE`` has no such freedom. It must fall after
+after the scores arrive. ``nb_csr`` gives a ``PRESCALE`` write as the new
+value and a one-cycle clear of its algorithm, both from one edge. The
+interface specification leaves the order of the write and the events in
+flight free, and ``nb_dec`` places the write at one point among them,
+before the event that is in the cut stage in the clear cycle. That event,
+unless it is replayed, takes its due bit from the new value against a
+count of 0, so it is due only for a value of 1. If it is live and
+unerrored and passes its raw test, the counter becomes 0 when it is due
+and 1 otherwise. In every other case the clear loads 0. Events that
+reached the cut stage earlier used the old value and counter, and later
+ones use the new value and count from 0. Assertions check the due bit and
+the counter after every clear. The clear of every counter by a 0-to-1
+write of ``CTRL.ENABLE`` has no such freedom. It must fall after
 the last event of the old run, which is still decided after the disable,
 and before the first event of the new run. ``nb_csr`` raises the clear in
 the cycle after the access cycle of the write, which is in the timing of
