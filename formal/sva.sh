@@ -42,6 +42,7 @@ runs=(
   "unit/dec errored"
   "unit/dec prescale_edges"
   "unit/dec prescale_write"
+  "unit/dec prescale_write_event"
   "unit/dec mask_veto"
   "unit/dec bank_write"
   "unit/dec random"
