@@ -283,6 +283,7 @@ module nb_dec
 
   // A prescale write goes before the event in its clear cycle, which takes the new P against a
   // count of 0.
+`ifndef SYNTHESIS
   algo_vec_t clear_decided;
   algo_vec_t clear_counted;
   algo_vec_t prescale_one;
@@ -294,6 +295,7 @@ module nb_dec
       prescale_one[a]  = (prescale_i[a] == PrescaleWidth'(1));
     end
   end
+`endif
 
   `NB_ASSERT_KNOWN(score_valid_known, score_valid_i)
   `NB_ASSERT(score_known, score_valid_i |-> !$isunknown({score_i, score_tag_i}))
@@ -323,12 +325,14 @@ module nb_dec
   `NB_ASSERT(delay_zero_passes, (out_delay_i == '0) && $stable(out_delay_i)
                                 |-> dec_o.valid == early_o.valid)
 
+`ifndef SYNTHESIS
   for (genvar a = 0; a < NumAlgos; a++) begin : g_clear_checks
     `NB_ASSERT(clear_due, clear_decided[a] |-> (due[a] == prescale_one[a]))
     `NB_ASSERT(clear_pass, clear_counted[a] && prescale_one[a] |=> (count_q[a] == '0))
     `NB_ASSERT(clear_step, clear_counted[a] && !prescale_one[a] |=> (count_q[a] == count_t'(1)))
     `NB_ASSERT(clear_only, prescale_clear_i[a] && !clear_counted[a] |=> (count_q[a] == '0))
   end
+`endif
 
   `NB_COVER(prescale_passes, early_o.valid && !early_o.error && (early_o.word != '0))
   `NB_COVER(veto_fires, early_o.valid && !early_o.error && !early_o.accept && (early_o.word != '0))

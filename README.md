@@ -108,7 +108,7 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | Commit | within 300 cycles of a 320-cycle window | 263 cycles from window opening at 128 trees | `make test` (`unit/mdl:cycle_count`) |
 | Accuracy | within 0.5 LSB times the trees of the class | largest error 0.38 of the bound | `make test` (`top:uc5`) |
 | WC setup slack, units and tree engine | no negative slack at 2.222 ns | positive in every one, least +459.7 ps (`nb_feat_mht`) | `make -C syn synth-unit`, `make -C syn synth-engine` |
-| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +630.5 ps, `nb_top_twr` +772.6 ps, engine as a macro | `make synth` |
+| WC setup slack, tops at 128 trees | no negative slack at 2.222 ns | `nb_top_obj` +576.7 ps, `nb_top_twr` +696.5 ps, engine as a macro; reset synchronizer into the retiming flops +1967.3 ps and +1965.7 ps (`make -C syn paths`) | `make synth` |
 | WC setup slack, `nb_top_obj` at 8 trees | no negative slack at 2.222 ns | +484.5 ps | `make -C syn synth-unit` |
 | Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_lnk`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_dec`, `nb_mdl`, the tree engine (with its pins placed freely) and the four blocks of `nb_feat` passed. `nb_spy` missed by one maximum-slew violation in its third attempt, `nb_feat` by 31 maximum-slew violations in its second, and `nb_tree` in four attempts (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` (in `make -C syn gate`) |
@@ -139,7 +139,7 @@ did not reach.
 | `nb_feat_sine` (block) | `58ba5d6` | 19,850 | none | 2,154 | 39.6 % | +762.3 / +40.9 | +1228.1 / +39.7 | 0 | 0 / 0 | 1 h 45 min 5 s | 6.54 | `make -C syn harden UNIT=nb_feat_sine VARIANT=block` |
 | `nb_tree`, 32 trees, missed | `a897895` | not reached | 8 `nb_tree_engine` | not reached | not recorded | not recorded | not reached | not reached | not reached | stopped after 72 min | not recorded | `make -C syn pnr-unit UNIT=nb_tree` |
 | `nb_feat`, missed (best run) | `58ba5d6` | 7,584 | `nb_sort`, `nb_feat_pair`, `nb_feat_mht`, 4 `nb_feat_sine` | 1,186 | 40.5 % | +75.7 / +34.5 | +717.5 / +10.1 | 0 | 31 / 0 | 45 min 22 s | 18.97 | `make -C syn pnr-unit UNIT=nb_feat` |
-| `nb_dec` | `5f33570` | 36,624 | 2 `fakeregfile_64x64` | 4,716 | 41.7 % | +408.0 / +42.9 | +1077.7 / +16.2 | 0 | 0 / 0 | 1 h 5 min 36 s | 12.38 | `make -C syn pnr-unit UNIT=nb_dec` |
+| `nb_dec` | `7e75134` | 38,188 | 2 `fakeregfile_64x64` | 4,884 | 41.7 % | +426.8 / +53.0 | +1107.5 / +6.5 | 0 | 0 / 0 | 42 min 44 s | 12.17 | `make -C syn pnr-unit UNIT=nb_dec` |
 | `nb_mdl` | `7b8a493` | 20,976 | 16 `fakeram7_256x32` | 2,921 | 40.6 % | +709.9 / +64.5 | +1221.4 / +14.9 | 0 | 0 / 0 | 51 min 36 s | 11.04 | `make -C syn pnr-unit UNIT=nb_mdl` |
 | `nb_spy`, missed (best run) | `87ac7e2` | 22,710 | 8 `fakeram7_256x256`, 6 `fakeram7_256x32` | 2,641 | 31.0 % | +677.5 / +41.7 | +1135.2 / +19.1 | 0 | 1 / 0 | 1 h 14 min 41 s | 22.22 | `make -C syn pnr-unit UNIT=nb_spy` |
 
@@ -156,12 +156,12 @@ by a test or by reasoning, with its reason.
 - Layout (`make pnr`) of this version is complete except for the three
   misses below. `nb_ttc`, `nb_lnk`, `nb_acc`, `nb_csr`, `nb_mdl` and
   `nb_mon` passed on RTL whose logic is that of this version, and so did
-  the four blocks of `nb_feat`. Three more passed on RTL that has changed
-  since only in names or in lines that are not logic, so their figures
-  stand without a new run: `nb_dec` (its enable clear delay is now the
-  package function `enable_clear_delay`, with the same 19 and 12 cycles),
-  the tree engine block with its pins placed freely (a wrapped line,
-  comments, assertions and a cover point) and `nb_sort` as a unit
+  the four blocks of `nb_feat`. `nb_dec` passed on RTL that has changed
+  since only in assertions and the code that feeds them, which synthesis
+  does not read. Two more passed on RTL that has changed since only in
+  names or in lines that are not logic, so their figures stand without a
+  new run: the tree engine block with its pins placed freely (a wrapped
+  line, comments, assertions and a cover point) and `nb_sort` as a unit
   (assertion names, lint waivers, comments and a cover point).
 - `nb_feat` missed in its second attempt, and its miss stands for this
   release. Every net routed with no router violation and no negative
@@ -349,6 +349,10 @@ by a test or by reasoning, with its reason.
   enable from `nb_csr` through a gate. The layouts of `nb_ttc` and
   `nb_mdl` time their parts of these paths against the port budgets. The
   synthesis of `nb_top_obj` at 128 trees times them whole at WC without
-  wires, with at least +1129.0 ps into `nb_mdl`, +1378.0 ps into the
-  `STATUS` answer flop and +857.4 ps from the same pin into the window
-  count of `nb_ttc`. No layout of a top has timed them.
+  wires, with at least +1148.7 ps into `nb_mdl`, +1368.8 ps into the
+  `STATUS` answer flop and +715.2 ps from the same pin into the orbit
+  counter of `nb_ttc`. No layout of a top has timed them.
+- The path from the reset synchronizer to the retiming flops of every unit
+  and tree engine, which makes the units leave reset on one edge, is timed
+  only in the synthesis of the tops, without wires, because no layout of a
+  top has been run.
