@@ -35,8 +35,9 @@ review of the RTL: one on the restart logic of ``nb_ttc``, and two paths
 of ``nb_csr``, each of which put a late control signal in front of a wide
 carry chain or a wide set of flop enables. The row after them was found by a
 top-level test that enables the block again two cycles after disabling
-it. The last row was found by a top-level test of reads at the end of an
-aborted copy.
+it. The row after that was found by a top-level test of reads at the end
+of an aborted copy, and the last row by review of the prescale counters
+of ``nb_dec``.
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +165,13 @@ aborted copy.
      - ``unit/csr:model_data``, ``unit/csr:ext``, ``unit/mdl:refusals``, ``unit/mdl:commit_after_write``, the assertions ``error_from_setup`` and ``write_refusal_ahead`` in every test; the path is timed in the layouts of ``nb_csr`` and ``nb_mdl`` and in ``make synth``
    * - A 0-to-1 write of ``CTRL.ENABLE`` whose access cycle follows that of the disabling write by at most ``L - 5`` cycles (17 in the object build, 10 in the tower build) cleared the prescale counters while the events read in the last slots of the old run were still on their way to them. Those events were decided on the cleared counters and left them advanced, so their trigger words and those of the new run differed from the specification.
      - medium
-     - ``nb_dec`` delays the enable clear by the distance from the read to the counter update, 19 cycles in the object build and 12 in the tower build, so the clear falls between the two runs. The clear of a ``PRESCALE`` write is unchanged.
+     - ``nb_dec`` delays the enable clear by the distance from the read to the counter update, 19 cycles in the object build and 12 in the tower build, so the clear falls between the two runs.
      - ``top:reenable_counters``, ``top_twr:reenable_counters``, ``unit/dec:prescale_write``, the assertions ``enable_clear_follows`` and ``enable_clear_between_runs`` in every test that includes ``nb_dec``
    * - A commit copy aborted by a resync restart or a ``CTRL.ENABLE`` clear still counted as copying in the cycle after the last cycle ``W`` of its window, because ``nb_mdl`` took the abort from the registered restart and enable. A ``MODEL_DATA`` read whose first access cycle was ``W + 1`` was refused, a ``STATUS`` read set up in ``W + 1`` showed ``copying``, one more row reached the inactive bank, and a window opened by the restart could start its copy only in ``W + 2``.
      - low
      - ``nb_mdl`` finds the last cycle in that cycle, from the restart decision of ``nb_ttc`` before its register and from an ``ENABLE`` clear strobe that ``nb_csr`` registers in the setup phase, and ends the copy there. The abort and ``ABORT_COUNT`` keep their cycles. The specification states what a ``MODEL_DATA`` or ``STATUS`` read sees in ``W`` and ``W + 1``.
      - ``top:restart_copy_read``, ``top_twr:restart_copy_read``, ``unit/mdl:restart_copy``, ``unit/mdl:disable_copy`` and the same in ``unit/mdl4``, the assertions ``copying_in_window`` and ``copy_ends_with_window`` in every test that includes ``nb_mdl``
+   * - A ``PRESCALE`` write whose clear reached ``nb_dec`` while an event was in the cut stage gave that event its due bit from the new ``P`` against the old counter, and the clear then dropped the event's step. With ``P`` going from 1 to 3 the word bit of the event and those after it read 0 0 0 1, where the write placed before the event gives 0 0 1 and after it 1 0 0 1, and with the counter at 5 of 10 the event passed under neither order.
+     - medium
+     - The event in the cut stage in the clear cycle takes the new ``P`` against a count of 0, so the write falls before it, and its step leaves the counter at 0 or 1. The specification states that a ``PRESCALE`` write falls at one point among the events.
+     - ``top:prescale_write_order``, ``top_twr:prescale_write_order``, ``unit/dec:prescale_write_event``, the replay proof (tasks ``replay`` and ``replay_twr``) and its concurrent form, the assertions ``clear_due``, ``clear_pass``, ``clear_step`` and ``clear_only`` in every test that includes ``nb_dec``
