@@ -103,6 +103,13 @@ typedef struct {
   // the word and accept of an event evaluated by a model with unwritten words
   bit        word_unknown;
   bit        playback;
+  bit [31:0] due_vector;
+  // Algorithms whose word bit the test checks itself, because a PRESCALE write that meets the
+  // event may fall either side of it. The words for due bit 0 and 1 of that algorithm sit in
+  // bits 31:0 and 63:32, with their accepts in bits 0 and 1.
+  bit [31:0] free;
+  bit [63:0] free_words;
+  bit [1:0]  free_accept;
 } expect_t;
 
 // one captured event as the spy keeps it

@@ -170,6 +170,12 @@ class nb_env;
   longint                    link_error_at          [      $];
   longint                    link_error_last;
 
+  // events that a test's PRESCALE write may meet, by slot: the algorithm written, whether the
+  // test checks its word bit itself, and the expected decision kept for the test
+  int                        trace_algo[longint];
+  bit                        trace_free[longint];
+  expect_t                   traced[longint];
+
   function new(virtual nb_top_if bus, int unsigned num_trees);
     longint unsigned seed;
     this.bus = bus;
@@ -325,6 +331,9 @@ class nb_env;
     mon_snaps.delete();
     mon_cause_next = 0;
     link_error_at.delete();
+    trace_algo.delete();
+    trace_free.delete();
+    traced.delete();
   endfunction
 
   // clock loop: drive in the low half, sample just after
@@ -1021,6 +1030,8 @@ class nb_env;
     item.word_unknown = cause == 0 && (bank_unknown || counter_unknown != 0 &&
                                        (counter_unknown & prescaled()) != 0);
     item.playback = 0;
+    item.due_vector = due;
+    if (trace_algo.exists(slot)) trace_event(item, payload, cause);
     if (cause == 0 && bank_unknown) counter_unknown = '1;
     board.push(item);
     if (spy_capturing) begin
@@ -1047,6 +1058,32 @@ class nb_env;
         spy_capture_change = cycle;
       end
     end
+  endfunction
+
+  // The word and accept of a traced event for both values of its algorithm's due bit, from the
+  // model with that due vector given as for a replay, which advances no counter. A replay keeps
+  // its payload whatever LINK_EN holds, so every link must be enabled.
+  function void trace_event(ref expect_t item, input bit [1023:0] payload, input bit [5:0] cause);
+    int a;
+    a = trace_algo[item.slot];
+    if (link_en != LinkEnAll)
+      fail($sformatf("slot %0d traced with LINK_EN %b", item.slot, link_en));
+    for (int value = 0; value < 2; value++) begin
+      bit [31:0] due_in;
+      bit [31:0] word;
+      bit        accept;
+      bit        error;
+      int        epoch;
+      bit [71:0] scores;
+      bit [31:0] due;
+      due_in = item.due_vector;
+      due_in[a] = value[0];
+      nbm_event(payload, int'(cause), 1, due_in, word, accept, error, epoch, scores, due);
+      item.free_words[32*value+:32] = word;
+      item.free_accept[value] = accept;
+    end
+    if (trace_free[item.slot] && cause == 0) item.free = 32'h1 << a;
+    traced[item.slot] = item;
   endfunction
 
   // upstream: each slot is planned 7 slots ahead of its read

@@ -23,4 +23,5 @@ package nb_tb_pkg;
   `include "nb_tb_tests_regs.svh"
   `include "nb_tb_tests_spy_traffic.svh"
   `include "nb_tb_tests_window_end.svh"
+  `include "nb_tb_tests_prescale.svh"
 endpackage

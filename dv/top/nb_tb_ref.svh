@@ -55,6 +55,8 @@ class nb_scoreboard;
   function void step(longint cycle, observed_t seen, int out_delay);
     expect_t item;
     int      latency;
+    bit      word_ok;
+    string   free_text;
     while (expected.size() != 0 && expected[0].due < cycle) begin
       item = expected.pop_front();
       env.fail(
@@ -92,15 +94,16 @@ class nb_scoreboard;
         if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMax)) rail_high++;
         if (score_t'(item.score[18*c+:18]) == score_t'(ScoreMin)) rail_low++;
       end
-    if (!item.word_unknown && (seen.word !== item.word || seen.accept !== item.accept) ||
-        seen.error !== item.error ||
+    word_ok = item.word_unknown || word_match(item, seen);
+    free_text = item.free != 0 ? $sformatf(", either due value for word bits %08h", item.free) : "";
+    if (!word_ok || seen.error !== item.error ||
         seen.playback !== item.playback || seen.crossing !== item.crossing ||
         seen.epoch !== item.epoch || (item.check_score && seen.score !== item.score))
       env.fail($sformatf(
                {
                  "slot %0d: seen word %08h accept %0d error %0d playback %0d ",
                  "crossing %0d epoch %0d score %018h, expected %08h %0d %0d %0d %0d %0d ",
-                 "%018h%s"
+                 "%018h%s%s"
                },
                item.slot,
                seen.word,
@@ -119,7 +122,8 @@ class nb_scoreboard;
                item.score,
                item.word_unknown && !item.check_score ? ", word, accept and score not compared" :
                    item.word_unknown ? ", word and accept not compared" :
-                   item.check_score ? "" : ", score not compared"
+                   item.check_score ? "" : ", score not compared",
+               free_text
                ));
     if (item.playback) replayed++;
     // accept counts of the model, over the decisions whose word and accept were compared
@@ -132,6 +136,17 @@ class nb_scoreboard;
       if (histogram.exists(latency)) histogram[latency]++;
       else histogram[latency] = 1;
     end
+  endfunction
+
+  // A free word bit may take either due value, with the accept that the model gives for it. Every
+  // other bit is compared as usual.
+  function bit word_match(expect_t item, observed_t seen);
+    if (item.free == 0) return seen.word === item.word && seen.accept === item.accept;
+    for (int value = 0; value < 2; value++) begin
+      if (seen.word === item.free_words[32*value+:32] && seen.accept === item.free_accept[value])
+        return 1;
+    end
+    return 0;
   endfunction
 
   // bins are the cycles from the lead-0 beat 3 to dec_valid_o, less the output delay

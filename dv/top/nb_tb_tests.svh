@@ -15,6 +15,7 @@ typedef class nb_spy_traffic_tests;
 typedef class nb_sine_tests;
 
 typedef class nb_window_end_tests;
+typedef class nb_prescale_tests;
 
 class nb_tests;
   nb_env                                             env;
@@ -82,6 +83,11 @@ class nb_tests;
     if (nb_window_end_tests::owns(name)) begin
       nb_window_end_tests window_end = new(env);
       window_end.run_window_end(name);
+      return;
+    end
+    if (nb_prescale_tests::owns(name)) begin
+      nb_prescale_tests prescale = new(env);
+      prescale.run_prescale(name);
       return;
     end
     if (TbBuild == BuildTower && !(name inside {"uc1", "directed", "directed_xinit", "uc2", "uc4",

@@ -71,3 +71,4 @@ TOP_TESTS += top:spy_play_chain
 TOP_TESTS += top:window_end_wait
 TOP_TESTS += top:window_end_copy
 TOP_TESTS += top:model_addr_read
+TOP_TESTS += top:prescale_write_order

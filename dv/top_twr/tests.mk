@@ -59,3 +59,4 @@ TOP_TESTS += top_twr:spy_play_chain
 TOP_TESTS += top_twr:window_end_wait
 TOP_TESTS += top_twr:window_end_copy
 TOP_TESTS += top_twr:model_addr_read
+TOP_TESTS += top_twr:prescale_write_order
