@@ -1121,6 +1121,28 @@ were made outside CI with ``-GNUM_TREES=8`` added to the bench file lists.
 passed in both builds with ``+seed=2``, ``+seed=3`` and ``+seed=5``, outside
 CI.
 
+``top:prescale_write_order`` and ``top_twr:prescale_write_order`` place a
+``PRESCALE`` write with its access cycle in each cycle from ``L + 2``
+cycles before to 6 cycles after the cycle ``D`` in which the decision of an
+event is on ``dec_valid_o`` (``OUT_DELAY`` 0), one trial per cycle. They run
+nine cases of algorithm and old and new value: 1 to 3, 10 with the counter
+at 5 to 3, 0 to 2, 3 to 0, 2 to 1, 4 to 4, 2^24 - 1 to 2, and two cuts whose
+raw result depends on the event. The events of a trial are sent inside a
+quiet window with empty slots on either side, where a write before them
+sets the old value and a write after them clears the counter again. Their
+word bits must equal those of one point at which the write can fall,
+between the last event decided by the access cycle and the first event
+read 32 cycles or more after it (interface specification, Prescale and
+Registers). The bits of each point come from the counter rule written in
+the test, which is checked against the reference model's own order in
+every trial. The scoreboard takes either due value for that algorithm's
+word bit in the events decided after the access cycle, with the accept that
+the model gives for it, and compares every other field as usual. The spy
+due vectors of every third offset are read back against the order seen,
+and the monitor's pass counts are compared with the model's counts
+corrected by that order. A trial that matches no point prints the offset,
+the algorithm, the values, the bits seen and the bits of every point.
+
 Planted test bugs
 -----------------
 
