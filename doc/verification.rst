@@ -122,8 +122,10 @@ Bench                  What it checks
                        the inactive bank under traffic, output delay 0, 1, 37 and
                        63, every delay from 0 to 63 with decisions every cycle,
                        OUT_DELAY changed in the cycle a record enters, mask, veto
-                       and default changed every cycle under traffic, and a reset
-                       with records in the line
+                       and default changed every cycle under traffic, a reset
+                       with records in the line, and a prescale write in every
+                       cycle from 4 before an event's scores to 4 after its cut
+                       stage, with live, errored and replayed events
 ``unit/mon``           windows of 1, 2 and 5 orbits, restarts, a stopped monitor,
                        saturation, registers, ``MON_WINDOW`` writes completing one
                        cycle before, in and one cycle after a window start, with the
