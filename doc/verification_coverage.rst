@@ -218,16 +218,16 @@ Results
 
 The figures below are the totals that ``verilator_coverage`` printed in
 the last full run of ``make coverage`` under ``.ci/run`` from a fresh
-clone of commit ``1102709``, which merged the data of the ``make test``
-run before it (336 tests, all passing, with no listed known failure). The cover
+clone of commit ``9d6b593``, which merged the data of the ``make test``
+run before it (339 tests, all passing, with no listed known failure). The cover
 point row counts the ``NB_COVER`` properties of which at least one copy
 was hit in that data.
 
 ==============  ==========================  ======
 Type            Points hit (tool summary)   Target
 ==============  ==========================  ======
-Line            1,091 of 1,175 (92.9 %)     90 %
-Branch          1,456 of 1,508 (96.6 %)     90 %
+Line            1,097 of 1,181 (92.9 %)     90 %
+Branch          1,460 of 1,512 (96.6 %)     90 %
 Cover point     27 of 27 ``NB_COVER``       all
 ==============  ==========================  ======
 

@@ -552,53 +552,50 @@ its output register.
 Results
 -------
 
-Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8) under
-``.ci/run`` from a fresh clone of commit ``85f6216``, on an 8-core machine
-with ``make test`` beside it, as ``make ci`` runs them, and no layout
-running. The whole target took 194 s, set by the concurrent forms. The
-times are the wall clock of each task as ``formal/run.sh`` prints it. In
-an earlier run of most of the same proofs with a load average of 27 to 31
-throughout, the target took 1,205 s and the longest proof (``leaf_8``)
-942 s.
+Measured with ``make formal`` (``FORMAL_JOBS`` at its default of 8)
+under ``.ci/run`` with ``JOBS=6`` from a fresh clone of commit ``9d6b593``,
+on an 8-core machine with ``make test`` beside it, as ``make ci`` runs
+them, and the gate-level runs of ``make -C syn gate`` beside both. The
+whole target took 307 s, set by the concurrent forms. The times are the
+wall clock of each task as ``formal/run.sh`` prints it. In an earlier run
+of most of the same proofs with a load average of 27 to 31 throughout, the
+target took 1,205 s and the longest proof (``leaf_8``) 942 s.
 
 =========================  ===============  ============================  ========  =======
 Proof                      Engine           Depth                         Time (s)  Result
 =========================  ===============  ============================  ========  =======
-nb_core order_obj          abc pdr          unbounded                     5         pass
-nb_core latency_obj        abc pdr          unbounded                     5         pass
-nb_core epoch_obj          abc pdr          unbounded                     23        pass
-nb_core reach_obj          abc bmc3         bounded, 90 cycles            22        reached
-nb_core order_twr          abc pdr          unbounded                     3         pass
-nb_core latency_twr        abc pdr          unbounded                     3         pass
-nb_core epoch_twr          abc pdr          unbounded                     12        pass
-nb_core reach_twr          abc bmc3         bounded, 90 cycles            10        reached
-nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          2         pass
-nb_csr counts_obj          abc pdr          unbounded                     8         pass
-nb_csr counts_twr          abc pdr          unbounded                     7         pass
+nb_core order_obj          abc pdr          unbounded                     8         pass
+nb_core latency_obj        abc pdr          unbounded                     7         pass
+nb_core epoch_obj          abc pdr          unbounded                     45        pass
+nb_core reach_obj          abc bmc3         bounded, 90 cycles            50        reached
+nb_core order_twr          abc pdr          unbounded                     9         pass
+nb_core latency_twr        abc pdr          unbounded                     7         pass
+nb_core epoch_twr          abc pdr          unbounded                     17        pass
+nb_core reach_twr          abc bmc3         bounded, 90 cycles            19        reached
+nb_ttc slots               smtbmc bitwuzla  k-induction, depth 8          4         pass
+nb_csr counts_obj          abc pdr          unbounded                     15        pass
+nb_csr counts_twr          abc pdr          unbounded                     15        pass
 nb_csr reach_obj           abc bmc3         bounded, 16 cycles            2         reached
-nb_dec_delay delay         smtbmc yices     k-induction, depth 4          0         pass
+nb_dec_delay delay         smtbmc yices     k-induction, depth 4          1         pass
 nb_dec_delay delay_macro   smtbmc yices     k-induction, depth 4          1         pass
-nb_tree fold_4             abc pdr          unbounded                     12        pass
-nb_tree fold_8             abc pdr          unbounded                     18        pass
-nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   31        pass
-nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    15        pass
-nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    35        pass
-nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          14        pass
-nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          6         pass
-nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          14        pass
-nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          2         pass
-nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          2         pass
-nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          2         pass
-nb_spy_ring readout        smtbmc bitwuzla  k-induction, depth 4          51        pass
-nb_spy_ring readout_obj    smtbmc bitwuzla  k-induction, depth 4          110       pass
-nb_spy_ring playback       smtbmc bitwuzla  k-induction, depth 4          5         pass
-nb_spy_ring playback_obj   smtbmc bitwuzla  k-induction, depth 4          23        pass
-sva                        verilator        55 tests                      194       pass
+nb_tree fold_4             abc pdr          unbounded                     16        pass
+nb_tree fold_8             abc pdr          unbounded                     24        pass
+nb_tree leaf_8             smtbmc bitwuzla  k-induction, depth 20 steps   51        pass
+nb_tree select_4           smtbmc bitwuzla  k-induction, depth 4 steps    22        pass
+nb_tree walk_4             smtbmc bitwuzla  k-induction, depth 4 steps    48        pass
+nb_datapath replay         smtbmc bitwuzla  k-induction, depth 5          13        pass
+nb_datapath replay_twr     smtbmc bitwuzla  k-induction, depth 5          15        pass
+nb_datapath dec            smtbmc bitwuzla  k-induction, depth 4          7         pass
+nb_datapath acc_obj_16     smtbmc bitwuzla  k-induction, depth 4          16        pass
+nb_datapath acc_twr_16     smtbmc bitwuzla  k-induction, depth 4          4         pass
+nb_datapath acc_obj        smtbmc bitwuzla  k-induction, depth 4          4         pass
+nb_datapath acc_twr        smtbmc bitwuzla  k-induction, depth 4          1         pass
+nb_spy_ring readout        smtbmc bitwuzla  k-induction, depth 4          146       pass
+nb_spy_ring readout_obj    smtbmc bitwuzla  k-induction, depth 4          80        pass
+nb_spy_ring playback       smtbmc bitwuzla  k-induction, depth 4          10        pass
+nb_spy_ring playback_obj   smtbmc bitwuzla  k-induction, depth 4          38        pass
+sva                        verilator        56 tests                      285       pass
 =========================  ===============  ============================  ========  =======
-
-The ``replay_twr`` task was added after this run and is not in the table.
-It passed when run alone through ``sby``, as ``formal/run.sh`` runs each
-task, and its time under ``make formal`` has not been measured.
 
 The reach tasks are bounded searches that stop at the first trace, found
 at step 78 in the object build and 71 in the tower build of ``nb_core``,
@@ -710,9 +707,10 @@ Bench           Tests
                 ``equal``
 ``unit/acc``    ``directed``, ``random``, ``banks``, ``bank_write``
 ``unit/dec``    ``banks``, ``playback``, ``errored``, ``prescale_edges``,
-                ``prescale_write``, ``mask_veto``, ``bank_write``,
-                ``random``, ``delay_0``, ``delay_1``, ``delay_37``,
-                ``delay_63``, ``delay_sweep``, ``reset``
+                ``prescale_write``, ``prescale_write_event``,
+                ``mask_veto``, ``bank_write``, ``random``, ``delay_0``,
+                ``delay_1``, ``delay_37``, ``delay_63``, ``delay_sweep``,
+                ``reset``
 ``unit/csr``    ``access``, ``interrupts``, ``read_timing``
 ``unit/spy``    every test of the bench (22)
 ``top``         ``uc2``, ``commit_traffic``, ``commit_resync``, ``uc4``
@@ -720,8 +718,8 @@ Bench           Tests
 ==============  ==========================================================
 
 A test passes by the rules of ``dv/run_tests.sh``, with no assertion
-message in its log. In the run of the results table all 55 tests passed,
-in 194 s with the builds, which started from an empty build folder. On a
+message in its log. In the run of the results table all 56 tests passed,
+in 285 s with the builds, which started from an empty build folder. On a
 copy of the RTL whose readout beat 16 takes the error bit from the accept
 bit, a deliberate test bug, the ring form failed in
 ``readout_wrap`` and ``range_edges`` with ``SpyStreamBeat``. On the copy

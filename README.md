@@ -113,10 +113,10 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | Layout, the 11 units of `make pnr` | every net routed, no router violation, no negative setup or hold slack at WC and BC | `nb_ttc`, `nb_lnk`, `nb_sort`, `nb_mon`, `nb_csr`, `nb_acc`, `nb_dec`, `nb_mdl`, the tree engine (with its pins placed freely) and the four blocks of `nb_feat` passed. `nb_spy` missed by one maximum-slew violation in its third attempt, `nb_feat` by 31 maximum-slew violations in its second, and `nb_tree` in four attempts (layout table below) | `make pnr` |
 | Gate level, object build at 8 trees | control outputs known after reset from X, decisions equal to the model | 7 of 7 outputs known from the second cycle of reset, 20 of 20 decisions equal at latency 30 | `make -C syn gate-obj` (in `make -C syn gate`) |
 | Top-level tests on the netlist, tower build at 4 trees | the tests pass | `uc3_tower` (1,331 decisions), `uc4` (9,179) and `unmapped` (151) pass | `make -C syn gate-top` (in `make -C syn gate`) |
-| Code coverage | 90 % of lines and of branches, every cover point | lines 92.9 % (1,091 of 1,175), branches 96.6 % (1,456 of 1,508), cover points 27 of 27 | `make coverage` |
+| Code coverage | 90 % of lines and of branches, every cover point | lines 92.9 % (1,097 of 1,181), branches 96.6 % (1,460 of 1,512), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 61 rows: 56 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
-| Proofs | ordering, epoch binding, fold sequence | 27 of 27 proved, 3 of 3 reach tasks reached, concurrent forms pass in 55 of 55 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 3,251 s with `JOBS=3` on 8 cores beside layouts, 336 tests; the last run alone, with `JOBS=6` on an earlier copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
+| Proofs | ordering, epoch binding, fold sequence | 27 of 27 proved, 3 of 3 reach tasks reached, concurrent forms pass in 56 of 56 simulation runs | `make formal` |
+| CI run time | about 30 minutes | 976 s with `JOBS=6` on 8 cores beside the gate-level runs, 339 tests; an earlier run alone, with `JOBS=6` on a copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
 
 The layouts gave the figures below (Implementation results, Layout, says
 how each was taken). The RTL column gives the commit that each run was
