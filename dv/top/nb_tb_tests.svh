@@ -274,34 +274,37 @@ class nb_tests;
     env.write(RegIntEnable, 32'h1F);
   endtask
 
-  // raw words of a model over feature vectors, from the leaves of the reference model
+  // class scores of a model's rows for one feature vector, from the leaves of the reference model
+  function void model_scores(row_t rows[int], bit [1023:0] features, output int score[4]);
+    int sum[4];
+    for (int c = 0; c < 4; c++) begin
+      sum[c] = rows.exists(RowBias) ? int'(score_t'(rows[RowBias][18*c+:18])) : 0;
+    end
+    for (int t = 0; t < int'(env.num_trees); t++) begin
+      bit [1023:0] record;
+      int          c;
+      if (!rows.exists(2 * t) || !rows.exists(2 * t + 1)) continue;
+      record = {rows[2*t+1], rows[2*t]};
+      c = TbBuild == BuildTower ? 0 : nbm_tree_class_of(record);
+      sum[c] += nbm_tree_leaf(record, features);
+    end
+    for (int c = 0; c < 4; c++) begin
+      score[c] = TbBuild == BuildTower && c > 0 ? 0 : nbm_sat_score(sum[c]);
+    end
+  endfunction
+
+  // raw words of a model over feature vectors
   function void sample_raw(nb_ensemble model, bit [1023:0] features[$], ref bit [31:0] raw[$]);
     row_t        rows[int];
-    int          bias[ 4];
     bit   [63:0] cuts[32];
     foreach (model.rows[i]) rows[model.rows[i]] = model.data[i];
-    for (int c = 0; c < 4; c++) begin
-      bias[c] = rows.exists(RowBias) ? int'(score_t'(rows[RowBias][18*c+:18])) : 0;
-    end
     for (int a = 0; a < 32; a++) begin
       cuts[a] = rows.exists(RowCutBase + a / 8) ? rows[RowCutBase+a/8][64*(a%8)+:64] : '0;
     end
     foreach (features[e]) begin
-      int        sum  [4];
       int        score[4];
       bit [31:0] word;
-      sum = bias;
-      for (int t = 0; t < int'(env.num_trees); t++) begin
-        bit [1023:0] record;
-        int          c;
-        if (!rows.exists(2 * t) || !rows.exists(2 * t + 1)) continue;
-        record = {rows[2*t+1], rows[2*t]};
-        c = TbBuild == BuildTower ? 0 : nbm_tree_class_of(record);
-        sum[c] += nbm_tree_leaf(record, features[e]);
-      end
-      for (int c = 0; c < 4; c++) begin
-        score[c] = TbBuild == BuildTower && c > 0 ? 0 : nbm_sat_score(sum[c]);
-      end
+      model_scores(rows, features[e], score);
       for (int a = 0; a < 32; a++) begin
         bit pass_a;
         bit pass_b;
@@ -381,6 +384,15 @@ class nb_tests;
       if (100 * hits / events > largest) largest = 100 * hits / events;
     end
     return largest;
+  endfunction
+
+  // slots and cycles of the run
+  function longint now_slot();
+    return (env.cycle - env.base) / 4;
+  endfunction
+
+  function longint slot_cycle(longint slot);
+    return env.base + 4 * slot;
   endfunction
 
   function void print_summary();

@@ -25,14 +25,6 @@ class nb_clear_tests extends nb_tests;
     endcase
   endtask
 
-  function longint now_slot();
-    return (env.cycle - env.base) / 4;
-  endfunction
-
-  function longint slot_cycle(longint slot);
-    return env.base + 4 * slot;
-  endfunction
-
   // the first slot from the given one with no window slot from 12 slots before it to the span
   // after it
   function longint free_slot(longint from, int span);

@@ -28,7 +28,7 @@ class nb_epoch_tests extends nb_tests;
   // in the window, and so do the slots after it up to the one given.
   function void meet_plan(int traffic_after, output longint slot, output longint change);
     longint opens;
-    opens  = model_tests.window_opens(model_tests.now_slot() + 12);
+    opens  = model_tests.window_opens(now_slot() + 12);
     slot   = opens + 5;
     change = env.base + 4 * slot + env.num_rows + 3;
     for (longint s = slot - 1; s <= slot_of(change) + traffic_after; s++) env.intrude[s] = 1;

@@ -20,10 +20,6 @@ class nb_tests_model;
     env = tests.env;
   endfunction
 
-  function longint now_slot();
-    return (env.cycle - env.base) / 4;
-  endfunction
-
   // the next slot at or after the given one in which the window opens, in the numbering known now
   function longint window_opens(longint slot);
     for (longint s = slot; s < slot + 2 * OrbitLenMax; s++) begin
@@ -147,7 +143,7 @@ class nb_tests_model;
     // trees. A copy too short for that gets the restart 2 slots into the window, scheduled before
     // it opens, so that the restart ends the window before the copy can start.
     env.load_model(variant(8));
-    opens = window_opens(now_slot() + 16);
+    opens = window_opens(tests.now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
     offset  = pulse_in_copy(100);
     in_copy = offset > 0;
@@ -319,7 +315,7 @@ class nb_tests_model;
     // starts again there. A copy too short for a restart in it gets the restart 2 slots into the
     // window instead, scheduled before the window opens.
     env.load_model(variant(12));
-    opens = window_opens(now_slot() + 16);
+    opens = window_opens(tests.now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 10, 1);
     aborts = env.commit.aborts;
     offset = pulse_in_copy(81);
@@ -333,7 +329,7 @@ class nb_tests_model;
 
     // a restart 3 slots into a window keeps the copy from starting and ends the window
     env.load_model(variant(12));
-    opens = window_opens(now_slot() + 16);
+    opens = window_opens(tests.now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 10, 1);
     aborts  = env.commit.aborts;
     restart = resync_at(env.base + 4 * (opens - 3) + 2);
@@ -347,14 +343,14 @@ class nb_tests_model;
 
     // a restart in mid-orbit with traffic while the next model loads, which takes about 4 slots
     // per row
-    restart =
-        resync_at(env.base + 4 * (now_slot() + (env.num_rows < 150 ? 2 * env.num_rows : 300)));
+    restart = resync_at(
+        env.base + 4 * (tests.now_slot() + (env.num_rows < 150 ? 2 * env.num_rows : 300)));
     env.load_model(tests.case_model("ens_rand_4.hex"));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
     wait_commits(4);
     env.check(env.commit.copy_start > env.base + 4 * restart,
               "the commit did not wait for a window of the new numbering");
-    env.last_slot = window_opens(now_slot() + 16) - 200;
+    env.last_slot = window_opens(tests.now_slot() + 16) - 200;
     env.stop_run();
     env.drain();
     tests.counters_check();
@@ -438,7 +434,7 @@ class nb_tests_model;
     env.write(RegSpyStart, 20);
     env.write(RegSpyLen, 150);
     changed = env.replay_changed;
-    tests.command_at(RegSpyCtrl, SpyPlay, now_slot() + 8, 2);
+    tests.command_at(RegSpyCtrl, SpyPlay, tests.now_slot() + 8, 2);
     while (env.play_active) env.wait_cycles(1);
     tests.poll(RegSpyStatus, 3, 0, 100, "playback end");
     $display("%0d of 150 replayed decisions differ from their capture",
@@ -446,7 +442,7 @@ class nb_tests_model;
     env.check(env.replay_changed > changed, "no replayed decision changed with the new model");
 
     // no commit since the arm: every replay equals its original
-    orbit = now_slot() / orbit_slots + 1;
+    orbit = tests.now_slot() / orbit_slots + 1;
     tests.command_at(RegSpyCtrl, SpyArm, orbit * orbit_slots + 100, 2);
     tests.command_at(RegSpyCtrl, SpyStop, orbit * orbit_slots + 250, 2);
     tests.spy_stopped_wait(400, "second capture stop");
@@ -454,14 +450,14 @@ class nb_tests_model;
     env.write(RegSpyStart, 0);
     env.write(RegSpyLen, 100);
     changed = env.replay_changed;
-    tests.command_at(RegSpyCtrl, SpyPlay, now_slot() + 8, 2);
+    tests.command_at(RegSpyCtrl, SpyPlay, tests.now_slot() + 8, 2);
     while (env.play_active) env.wait_cycles(1);
     tests.poll(RegSpyStatus, 3, 0, 100, "second playback end");
     env.check(env.replay_changed == changed, "a replay differs from its capture with no commit");
 
     // playback requested in a running copy, 5 slots into it when the copy is long enough
     env.load_model(variant(32));
-    opens = window_opens(now_slot() + 16);
+    opens = window_opens(tests.now_slot() + 16);
     tests.command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
     aborts = env.commit.aborts;
     play_offset = (int'(env.num_rows) + 2) / 4 - 1;
@@ -475,7 +471,7 @@ class nb_tests_model;
     tests.poll(RegSpyStatus, 3, 0, 100, "third playback end");
     tests.spy_status_check(4'h2, "SPY_STATUS committed after the copy beside the playback");
 
-    env.last_slot = (now_slot() / orbit_slots + 1) * orbit_slots + 100;
+    env.last_slot = (tests.now_slot() / orbit_slots + 1) * orbit_slots + 100;
     env.stop_run();
     env.drain();
     tests.print_summary();
@@ -612,7 +608,7 @@ class nb_tests_model;
     foreach (phases[k]) begin
       int errored = env.errored_read;
       int flagged = env.cause_count[CauseResync];
-      restart = resync_at(env.base + 4 * (now_slot() + 40) + phases[k]);
+      restart = resync_at(env.base + 4 * (tests.now_slot() + 40) + phases[k]);
       wait (env.cycle >= env.base + 4 * (restart + 30));
       env.check(env.crossing_at(restart) == 0 && env.restart_slot < 0, "restart did not happen");
       if (phases[k] == 3) begin
@@ -628,7 +624,7 @@ class nb_tests_model;
         env.check(env.cause_count[CauseResync] > flagged, $sformatf(
                   "no record flagged by a resync in phase %0d", phases[k]));
     end
-    env.last_slot = now_slot() + 20;
+    env.last_slot = tests.now_slot() + 20;
     env.stop_run();
     env.drain();
     tests.print_summary();
@@ -851,7 +847,7 @@ class nb_tests_model;
     play_length = entries < 20 ? entries : 20;
     env.write(RegSpyStart, 0);
     env.write(RegSpyLen, play_length);
-    play_slot = now_slot() + 8;
+    play_slot = tests.now_slot() + 8;
     while (env.window_open(play_slot) || env.window_open(play_slot + 30)) play_slot++;
     env.check(!env.window_open(play_slot) && !env.window_open(play_slot + 30),
               "the playback runs into a quiet window");
@@ -926,7 +922,7 @@ class nb_tests_model;
     // the slot read in the cycle after a PLAY is dropped and the next one replays the first entry
     env.write(RegSpyStart, 0);
     env.write(RegSpyLen, 10);
-    play_slot = now_slot() + 8;
+    play_slot = tests.now_slot() + 8;
     env.check(!env.window_open(play_slot) && !env.window_open(play_slot + 20),
               "the playback runs into a quiet window");
     tests.command_at(RegSpyCtrl, SpyPlay, play_slot, 3);
@@ -935,7 +931,7 @@ class nb_tests_model;
     while (env.play_active) env.wait_cycles(1);
     tests.poll(RegSpyStatus, 3, 0, 100, "playback end");
 
-    env.last_slot = now_slot() + 20;
+    env.last_slot = tests.now_slot() + 20;
     env.stop_run();
     env.drain();
     tests.print_summary();

@@ -30,10 +30,6 @@ class nb_model_change_tests extends nb_tests;
     return (int'(env.num_rows) + 5) / 4;
   endfunction
 
-  function longint slot_cycle(longint slot);
-    return env.base + 4 * slot;
-  endfunction
-
   // the plan of an earlier run is dropped before the next one
   function void plan_clear();
     env.faults.delete();
@@ -309,14 +305,9 @@ class nb_model_change_tests extends nb_tests;
     // a read whose first access cycle is the copy start is refused
     env.load_model(model_tests.variant(8));
     env.write(RegModelAddr, RowBias << 4);
-    while (env.window_open(
-        model_tests.now_slot()
-    ) || env.window_open(
-        model_tests.now_slot() + 8
-    ))
-      env.wait_cycles(4);
+    while (env.window_open(now_slot()) || env.window_open(now_slot() + 8)) env.wait_cycles(4);
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
-    opens = window_opens_after(model_tests.now_slot() + 1);
+    opens = window_opens_after(now_slot() + 1);
     shadow_read_at(opens + 1, "first access cycle in the copy start", refused);
     env.check(refused && env.commit.copy_start == opens, $sformatf(
               "read set up before the copy start refused %0d, the copy started in %0d, planned %0d",
@@ -329,7 +320,7 @@ class nb_model_change_tests extends nb_tests;
     commit_expect(2, 0, 0, "second commit");
     shadow_sweep("after the second commit");
 
-    env.last_slot = model_tests.now_slot() + 10;
+    env.last_slot = now_slot() + 10;
     env.stop_run();
     env.drain();
     print_summary();
@@ -639,7 +630,7 @@ class nb_model_change_tests extends nb_tests;
     // the window. The copy waits for the in-flight rule, L - 2 cycles after the change.
     env.load_model(model_tests.variant(8));
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
-    opens = slot_cycle(model_tests.window_opens(model_tests.now_slot() + 1));
+    opens = slot_cycle(model_tests.window_opens(now_slot() + 1));
     change = opens + rows + 2;
     // the upstream stops before the next run starts
     env.last_slot = (opens - env.base) / 4 + (rows + 2) / 4 - 10;
@@ -832,7 +823,7 @@ class nb_model_change_tests extends nb_tests;
               ));
     // a slot is planned 7 slots ahead of its read, so a short copy leaves no time for these
     second_change = (env.commit.last_row + 1 - env.base) / 4;
-    if (second_change > model_tests.now_slot() + 8) begin
+    if (second_change > now_slot() + 8) begin
       fault_in(second_change);
       fault_in(second_change + 1);
     end
@@ -843,10 +834,10 @@ class nb_model_change_tests extends nb_tests;
 
     // a resync in mid-record during the next copy aborts it, and the retry completes
     env.load_model(model_tests.variant(8));
-    env.check(model_tests.window_opens(model_tests.now_slot() + 16) == opens, $sformatf(
+    env.check(model_tests.window_opens(now_slot() + 16) == opens, $sformatf(
               "the second window opens in slot %0d, planned %0d",
               model_tests.window_opens(
-                  model_tests.now_slot() + 16
+                  now_slot() + 16
               ),
               opens
               ));
@@ -905,7 +896,7 @@ class nb_model_change_tests extends nb_tests;
               "the replayed range lacks entries of one kind");
     spy_readout(0, entries, 60);
 
-    env.last_slot = model_tests.now_slot() + 20;
+    env.last_slot = now_slot() + 20;
     env.stop_run();
     env.drain();
     mon_run = 0;
@@ -1084,7 +1075,7 @@ class nb_model_change_tests extends nb_tests;
     env.write(RegQuietLen, copy_slots() + 10);
     run_again(1);
     model_tests.wait_commits(2);
-    env.last_slot = model_tests.now_slot() + 10;
+    env.last_slot = now_slot() + 10;
     env.stop_run();
     env.drain();
     commit_expect(2, planned, 0, "long window after the coinciding ends");
@@ -1161,7 +1152,7 @@ class nb_model_change_tests extends nb_tests;
                                                           "STATUS set up in R and R + 2"));
       env.load_model(model_tests.variant(8));
       env.write(RegModelAddr, RowBias << 4 | 5);
-      opens = model_tests.window_opens(model_tests.now_slot() + 16);
+      opens = model_tests.window_opens(now_slot() + 16);
       command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
       restart = model_tests.resync_at(slot_cycle(opens) + offset);
       env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
@@ -1190,7 +1181,7 @@ class nb_model_change_tests extends nb_tests;
     // read that follows it on the bus is set up in a + 1
     env.load_model(model_tests.variant(8));
     env.write(RegModelAddr, RowBias << 4);
-    opens = model_tests.window_opens(model_tests.now_slot() + 16);
+    opens = model_tests.window_opens(now_slot() + 16);
     command_at(RegCtrl, CtrlEnable | CtrlCommit, opens - 8, 1);
     // about half way through the copy, 10 slots in at 128 trees
     at = opens + (env.num_rows > 80 ? 10 : (env.num_rows + 2) / 8);
@@ -1229,7 +1220,7 @@ class nb_model_change_tests extends nb_tests;
     traffic_everywhere(0, env.last_slot);
     env.start_run(0, 0);
     model_tests.wait_commits(6);
-    env.last_slot = model_tests.now_slot() + 10;
+    env.last_slot = now_slot() + 10;
     env.stop_run();
     env.drain();
     print_summary();
@@ -1353,7 +1344,7 @@ class nb_model_change_tests extends nb_tests;
     env.check(epoch_zero != 0, "no unerrored event at epoch 0 after the wrap");
     spy_readout(0, captured, 100);
 
-    env.last_slot = model_tests.now_slot() + 10;
+    env.last_slot = now_slot() + 10;
     env.stop_run();
     env.drain();
     print_summary();
@@ -1431,7 +1422,7 @@ class nb_model_change_tests extends nb_tests;
     longint t;
     longint slot;
     int     phase;
-    if (env.restart_slot >= 0 || model_tests.now_slot() < restart_due + 20) return;
+    if (env.restart_slot >= 0 || now_slot() < restart_due + 20) return;
     if (env.rng.chance(60)) begin
       t = env.cycle + 40 + env.rng.below(240);
       restart_due = model_tests.resync_at(t);
@@ -1439,7 +1430,7 @@ class nb_model_change_tests extends nb_tests;
       count("pin resync");
       return;
     end
-    slot = model_tests.now_slot() + 12 + env.rng.below(40);
+    slot = now_slot() + 12 + env.rng.below(40);
     phase = env.rng.below(4);
     t = slot_cycle(slot) + phase;
     restart_due = (t + env.resync_delay - env.base + 3) / 4;
@@ -1551,7 +1542,7 @@ class nb_model_change_tests extends nb_tests;
     end
     restart_due = -1000;
 
-    while (model_tests.now_slot() < end_slot) begin
+    while (now_slot() < end_slot) begin
       pick = env.rng.below(100);
       if (pick < 6) random_request();
       else if (pick < 24) random_shadow_write();
@@ -1568,7 +1559,7 @@ class nb_model_change_tests extends nb_tests;
 
     // a disable at a random cycle, sometimes by a write of COMMIT alone
     spy_settle();
-    stop_slot = model_tests.now_slot() + 12 + env.rng.below(20);
+    stop_slot = now_slot() + 12 + env.rng.below(20);
     command_at(RegCtrl, env.rng.chance(25) ? CtrlCommit : 0, stop_slot, env.rng.below(4));
     env.drain();
     while (env.spy_reading) env.wait_cycles(1);

@@ -328,8 +328,8 @@ class nb_next_run_tests extends nb_spy_edge_tests;
     env.last_slot = stop_slot;
     env.start_run(0, 1);
     model_tests.wait_commits(1);
-    env.check(model_tests.now_slot() < stop_slot - 16, $sformatf(
-              "the commit completed at slot %0d, too late for the test", model_tests.now_slot()));
+    env.check(now_slot() < stop_slot - 16, $sformatf(
+              "the commit completed at slot %0d, too late for the test", now_slot()));
 
     // both writes are queued together, so they complete two cycles apart
     target = env.base + 4 * stop_slot;

@@ -76,14 +76,6 @@ class nb_prescale_tests extends nb_tests;
   endtask
 
   // slots and cycles
-  function longint now_slot();
-    return (env.cycle - env.base) / 4;
-  endfunction
-
-  function longint slot_cycle(longint slot);
-    return env.base + 4 * slot;
-  endfunction
-
   function longint decision_cycle(longint slot);
     return slot_cycle(slot) + LatencySpec - 2 + env.out_delay;
   endfunction
@@ -131,22 +123,16 @@ class nb_prescale_tests extends nb_tests;
     end
   endfunction
 
-  // class 0 scores of the model over random events, from the leaves of the reference model
+  // class 0 scores of the model over random events
   function void class0_scores(nb_ensemble model, ref int scores[$]);
     row_t rows[int];
     foreach (model.rows[i]) rows[model.rows[i]] = model.data[i];
     for (int n = 0; n < SampleEvents; n++) begin
       bit [1023:0] features;
-      int          sum;
+      int          score    [4];
       nbm_features(env.random_payload(), features);
-      sum = int'(score_t'(rows[RowBias][17:0]));
-      for (int t = 0; t < int'(env.num_trees); t++) begin
-        bit [1023:0] record;
-        record = {rows[2*t+1], rows[2*t]};
-        if (TbBuild == BuildObject && nbm_tree_class_of(record) != 0) continue;
-        sum += nbm_tree_leaf(record, features);
-      end
-      scores.push_back(nbm_sat_score(sum));
+      model_scores(rows, features, score);
+      scores.push_back(score[0]);
     end
   endfunction
 

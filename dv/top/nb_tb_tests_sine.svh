@@ -21,10 +21,6 @@ class nb_sine_tests extends nb_tests;
     endcase
   endtask
 
-  function longint slot_cycle(longint slot);
-    return env.base + 4 * slot;
-  endfunction
-
   function nb_apb_txn transfer(bit write, bit [11:0] addr, bit [31:0] data = 0);
     nb_apb_txn txn = new();
     txn.write = write;

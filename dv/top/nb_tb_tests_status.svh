@@ -22,14 +22,6 @@ class nb_status_tests extends nb_tests;
     endcase
   endtask
 
-  function longint now_slot();
-    return (env.cycle - env.base) / 4;
-  endfunction
-
-  function longint slot_cycle(longint slot);
-    return env.base + 4 * slot;
-  endfunction
-
   // the first slot at or after the given one that starts count slots outside the quiet window
   function longint clear_slot(longint slot, int count);
     forever begin

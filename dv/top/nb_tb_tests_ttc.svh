@@ -64,7 +64,7 @@ class nb_ttc_tests extends nb_tests;
     env.write(RegIntCause, 32'hFF);
     mon_seq_check({what, ", before the resync"}, seq_before);
 
-    restart = model_tests.resync_at(env.base + 4 * (model_tests.now_slot() + 20) + 1);
+    restart = model_tests.resync_at(env.base + 4 * (now_slot() + 20) + 1);
     env.last_slot = restart + 4;
     model_tests.access_at(1, RegCtrl, 0, env.base + 4 * restart + offset, txn);
     env.check(!txn.err, $sformatf("%s: the write was refused", what));
@@ -92,7 +92,7 @@ class nb_ttc_tests extends nb_tests;
     setup_run(1);
     env.write(RegIntCause, 32'hFF);
     // the request waits for the first window to close, which would otherwise abort it
-    request = model_tests.now_slot() + 8;
+    request = now_slot() + 8;
     while (env.window_open(request - 1)) request++;
     command_at(RegCtrl, CtrlEnable | CtrlCommit, request, 2);
     foreach (offsets[i]) begin
@@ -104,7 +104,7 @@ class nb_ttc_tests extends nb_tests;
       bit [31:0] kept;
       string     what;
       what = $sformatf("pin resync %0d cycles after the window opens", offsets[i]);
-      opens = model_tests.window_opens(model_tests.now_slot() + 16);
+      opens = model_tests.window_opens(now_slot() + 16);
       aborts = env.commit.aborts;
       pulse = env.base + 4 * opens + offsets[i];
       restart = model_tests.resync_at(pulse);
@@ -125,7 +125,7 @@ class nb_ttc_tests extends nb_tests;
       counters_check();
     end
     model_tests.wait_commits(2);
-    env.last_slot = model_tests.now_slot() + 8;
+    env.last_slot = now_slot() + 8;
     env.stop_run();
     env.drain();
     counters_check();

@@ -98,13 +98,13 @@ class nb_window_end_tests extends nb_model_change_tests;
   task run_long(int phase);
     plan_clear();
     env.first_slot = 4;
-    env.last_slot  = model_tests.now_slot() + 200 * orbit_slots;
+    env.last_slot  = now_slot() + 200 * orbit_slots;
     traffic_everywhere(0, env.last_slot);
     env.start_run(phase, 0);
   endtask
 
   task stop();
-    env.last_slot = model_tests.now_slot() + 10;
+    env.last_slot = now_slot() + 10;
     env.stop_run();
     env.drain();
   endtask
@@ -276,7 +276,7 @@ class nb_window_end_tests extends nb_model_change_tests;
         window_end_t ends;
         longint      closes;
         if (kinds[k] != AccessStatus) aim();
-        closes = model_tests.window_opens(model_tests.now_slot() + 8) + env.quiet_len;
+        closes = model_tests.window_opens(now_slot() + 8) + env.quiet_len;
         ends   = '{EndClose, 0, 0, slot_cycle(closes) - 1, $sformatf("close %0d", planned + 1)};
         place(ends, kinds[k], ends.last + list[i]);
         wait (env.cycle >= ends.last + 6);
@@ -300,7 +300,7 @@ class nb_window_end_tests extends nb_model_change_tests;
         longint      opens;
         longint      restart;
         if (kinds[k] != AccessStatus) aim();
-        opens = model_tests.window_opens(model_tests.now_slot() + 12);
+        opens = model_tests.window_opens(now_slot() + 12);
         if (copy) begin
           restart = model_tests.resync_at(slot_cycle(opens) + offset);
           env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
@@ -346,7 +346,7 @@ class nb_window_end_tests extends nb_model_change_tests;
       longint      setup;
       if (!env.enabled) run_long(k);
       if (kinds[k] != AccessStatus) aim();
-      opens = model_tests.window_opens(model_tests.now_slot());
+      opens = model_tests.window_opens(now_slot());
       at = opens + 3;
       ends = '{EndDisable, copy, 0, slot_cycle(at) + 1, $sformatf("ENABLE clear %0d", planned + 1)};
       env.last_slot = at;
@@ -398,8 +398,8 @@ class nb_window_end_tests extends nb_model_change_tests;
         int          commits;
         commits = env.commit.dones;
         load(model_tests.variant(2));
-        closes = (model_tests.now_slot() / orbit_slots + 1) * orbit_slots;
-        if (closes - copy_slots() + 1 < model_tests.now_slot() + 8) closes += orbit_slots;
+        closes = (now_slot() / orbit_slots + 1) * orbit_slots;
+        if (closes - copy_slots() + 1 < now_slot() + 8) closes += orbit_slots;
         if (kinds[k] != AccessStatus) aim();
         command_at(RegCtrl, CtrlEnable | CtrlCommit, closes - copy_slots() + 1, 0);
         env.wait_cycles(2);
@@ -441,7 +441,7 @@ class nb_window_end_tests extends nb_model_change_tests;
         load(model_tests.variant(2));
         if (kinds[k] != AccessStatus) aim();
         request_outside();
-        opens   = model_tests.window_opens(model_tests.now_slot() + 1);
+        opens   = model_tests.window_opens(now_slot() + 1);
         restart = model_tests.resync_at(slot_cycle(opens) + offset);
         env.check(restart == opens + (offset + env.resync_delay + 3) / 4, $sformatf(
                   "restart in slot %0d, the window opened in %0d", restart, opens));
@@ -465,7 +465,7 @@ class nb_window_end_tests extends nb_model_change_tests;
   // A request between windows and at least 12 slots before the next one, so that the next
   // window copies, no window ends before it and its accesses can still be planned.
   task request_outside();
-    while (window_within(model_tests.now_slot(), 12)) env.wait_cycles(4);
+    while (window_within(now_slot(), 12)) env.wait_cycles(4);
     env.write(RegCtrl, CtrlEnable | CtrlCommit);
   endtask
 
