@@ -116,7 +116,7 @@ top-level testbench on the 4-tree netlist of the tower build in Verilator
 | Code coverage | 90 % of lines and of branches, every cover point | lines 92.9 % (1,097 of 1,181), branches 96.6 % (1,460 of 1,512), cover points 27 of 27 | `make coverage` |
 | Planted test bugs | every one killed or proved equivalent, at most two waived | 61 rows: 56 killed, 3 proved equivalent with eqy, 2 waived | `make mutants` |
 | Proofs | ordering, epoch binding, fold sequence | 27 of 27 proved, 3 of 3 reach tasks reached, concurrent forms pass in 56 of 56 simulation runs | `make formal` |
-| CI run time | about 30 minutes | 976 s with `JOBS=6` on 8 cores beside the gate-level runs, 339 tests; an earlier run alone, with `JOBS=6` on a copy with 296 tests, took 698 s | `.ci/run` (`make ci`) |
+| CI run time | about 30 minutes | 709 s with `JOBS=8` on 8 cores with nothing else running, 339 tests | `.ci/run` (`make ci`) |
 
 The layouts gave the figures below (Implementation results, Layout, says
 how each was taken). The RTL column gives the commit that each run was
